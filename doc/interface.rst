@@ -1,0 +1,985 @@
+=========================
+Chamomile-EP interface
+=========================
+
+Chamomile-EP is one SR-IOV endpoint behind the 128-bit transaction layer of a
+PCIe Gen4 x4 controller. It serves function 0 (the PF) and functions 1 to 32
+(the VFs), conditions four raw noise sources with SHA-256 and hands the result
+to per-function pools. Guests read entropy with held MMIO reads of an entropy
+window. Everything runs on one clock, ``clk`` at 480 MHz, shared with the
+controller interface.
+
+This document fixes what is seen at the ports and registers. Section
+"Unit interfaces" fixes the boundaries between units inside the block.
+
+Top-level ports
+===============
+
+All ports are synchronous to the rising edge of ``clk`` except ``rst_n``.
+A transfer happens on a cycle where valid and ready are both high. Valid,
+once high, stays high with its data stable until the transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - 480 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - active-low asynchronous reset, released inside through a synchronizer
+   * - ``rx_valid``, ``rx_ready``
+     - in, out
+     - 1
+     - RX beat handshake
+   * - ``rx_sop``, ``rx_eop``
+     - in
+     - 1
+     - first and last beat of a TLP
+   * - ``rx_data``
+     - in
+     - 128
+     - RX beat
+   * - ``rx_func``
+     - in
+     - 6
+     - target function of the TLP, valid with every beat of it
+   * - ``rx_np_ok``
+     - out
+     - 1
+     - the block can take non-posted requests
+   * - ``tx_valid``, ``tx_ready``
+     - out, in
+     - 1
+     - TX beat handshake
+   * - ``tx_sop``, ``tx_eop``, ``tx_data``
+     - out
+     - 1, 1, 128
+     - TX beat
+   * - ``cred_ph_limit``, ``cred_nph_limit``, ``cred_cplh_limit``
+     - in
+     - 8 each
+     - header credit limits (posted, non-posted, completion)
+   * - ``cred_pd_limit``, ``cred_npd_limit``, ``cred_cpld_limit``
+     - in
+     - 12 each
+     - data credit limits
+   * - ``cred_ph_inf`` ... ``cred_cpld_inf``
+     - in
+     - 1 each
+     - the limit of that type is infinite
+   * - ``flr_req``
+     - in
+     - 33
+     - FLR request per function, level
+   * - ``flr_done``
+     - out
+     - 33
+     - FLR finished per function, level
+   * - ``bus_master_en``, ``msix_en``, ``msix_fmask``, ``ats_en``
+     - in
+     - 33 each
+     - per-function command and capability bits
+   * - ``vf_enable``, ``num_vfs``
+     - in
+     - 1, 6
+     - SR-IOV VF Enable and NumVFs
+   * - ``pf_rid``, ``first_vf_offset``, ``vf_stride``
+     - in
+     - 16 each
+     - PF requester ID and the SR-IOV routing fields
+   * - ``err_valid``, ``err_ready``
+     - out, in
+     - 1
+     - error-report handshake
+   * - ``err_func``, ``err_type``
+     - out
+     - 6, 3
+     - function and type of the error
+   * - ``err_hdr_valid``, ``err_overflow``
+     - out
+     - 1, 1
+     - the record carries a header log; the record stands for errors whose
+       headers were dropped
+   * - ``err_hdr``
+     - out
+     - 128
+     - header log, in header-beat format
+   * - ``src_bit``, ``src_valid``
+     - in
+     - 4, 4
+     - raw noise sample and its valid, one per source
+
+Beats
+-----
+
+A TLP is a header beat followed by its data beats. The header beat holds DW0
+in bits 31:0, DW1 in bits 63:32, DW2 in bits 95:64 and DW3 in bits 127:96. A
+3-DW header leaves bits 127:96 zero. Fields inside a header DW follow the Base
+Specification numbering, so Fmt is in bits 31:29 of DW0. Data starts in the
+next beat with the first payload DW in bits 31:0. Payload bytes are little
+endian: the byte at the lowest address is in bits 7:0 of its DW. The last
+beat of a TLP may be partly filled, and its unused DWs are zero on TX and
+ignored on RX.
+
+On TX, once ``tx_sop`` has been presented the beats of that TLP follow with
+``tx_valid`` high until ``tx_eop``. ``tx_ready`` may stall any beat. The
+controller sends TLPs in the order it accepts them.
+
+On RX, ``rx_ready`` is low during reset. Otherwise it drops only for stalls of
+at most 8 cycles, and never because TX is stalled.
+
+rx_np_ok
+--------
+
+``rx_np_ok`` low means the block will take no further non-posted request
+(memory reads and every other non-posted type). The controller samples it
+before it starts a TLP and may already have committed up to two non-posted
+TLPs, so the block accepts two more after ``rx_np_ok`` falls. Posted requests
+and completions always flow while ``rx_np_ok`` is low.
+
+Credits
+-------
+
+The ``cred_*_limit`` inputs are the credit limits of the PCIe flow-control
+rules, counted modulo 256 for headers and 4,096 for data. One data credit is
+4 DW. The block keeps a consumed count per type, starting at zero when reset
+ends, and starts a TLP only when ``(limit - (consumed + required)) mod 2^n``
+is at most ``2^(n-1)``, or the type's ``_inf`` flag is set. The controller
+must count its limits from the same point, as it does after link reset.
+Limits only move forward and may change in any cycle.
+
+Sideband
+--------
+
+``bus_master_en``, ``msix_en``, ``msix_fmask``, ``ats_en`` and ``vf_enable``
+may change in any cycle. ``num_vfs``, ``pf_rid``, ``first_vf_offset`` and
+``vf_stride`` change only while VF Enable is clear or before the first TLP.
+
+The requester ID of function f is ``pf_rid`` for f = 0 and
+``pf_rid + first_vf_offset + (f - 1) * vf_stride`` (modulo 2^16) for a VF. It
+is used as the completer ID of the function's completions and as the
+requester ID of its requests. The table is rebuilt within 40 cycles of a
+change.
+
+A VF f exists while ``vf_enable`` is set and ``f <= num_vfs``.
+
+FLR: the controller raises ``flr_req[f]`` and holds it until the block raises
+``flr_done[f]``. It then lowers ``flr_req[f]`` and the block lowers
+``flr_done[f]`` in the next cycle. ``flr_done[f]`` rises at most 4,000 cycles
+after ``flr_req[f]``.
+
+Error reports
+-------------
+
+Each record is one transfer on the error port. A record with
+``err_hdr_valid`` carries the header of the TLP that caused it. A record with
+``err_overflow`` stands for one or more errors of that function and type whose
+records did not fit in the queue. Internal errors have neither flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - err_type
+     - name
+     - raised by
+   * - 0
+     - unsupported request
+     - RX decode
+   * - 1
+     - completer abort
+     - RX decode
+   * - 2
+     - poisoned TLP received
+     - RX decode
+   * - 3
+     - malformed TLP
+     - RX decode
+   * - 4
+     - unexpected completion
+     - translation cache
+   * - 5
+     - corrected internal error
+     - pool manager (double-error word dropped)
+   * - 6
+     - uncorrectable internal error
+     - conditioner (known-answer test failed), always for function 0
+
+The queue holds 4 records. When it is full, an error sets a pending bit for
+its function and type, and its header is dropped. When space frees, one
+overflow record is sent for each pending bit, lowest function first and then
+lowest type, after the records already queued. The controller maps types to
+AER status and severity.
+
+Noise sources
+-------------
+
+``src_bit[s]`` is a raw sample of source s and counts only in a cycle with
+``src_valid[s]`` high. A source may give a sample every cycle.
+
+TLPs
+====
+
+TLPs taken
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - TLP
+     - Fmt/Type
+     - use
+   * - MRd
+     - 000/00000, 001/00000
+     - register, entropy window, MSI-X table and PBA reads
+   * - MWr
+     - 010/00000, 011/00000
+     - register and MSI-X writes
+   * - CplD, Cpl
+     - 010/01010, 000/01010
+     - translation completions, passed to the translation cache
+   * - Msg with data, routed by ID, code 01h
+     - 011/10010
+     - ATS invalidate request, passed to the translation cache
+
+Every other Fmt/Type is unsupported. A TLP prefix (Fmt 100) is malformed.
+
+TLPs made
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - TLP
+     - fields
+   * - CplD
+     - 3-DW header, completer ID = the function's requester ID, status SC,
+       BCM 0, byte count and lower address from the request, requester ID,
+       tag (10 bits, T9 and T8 in DW0), TC and attributes copied
+   * - Cpl
+     - as CplD without data, status UR or CA
+   * - MWr
+     - 3-DW header below 4 GiB, 4-DW above; AT translated (10b) for ring data
+       when ATS is on, untranslated otherwise; write-backs and MSI-X
+       messages untranslated
+   * - translation request
+     - MRd, 4-DW header, AT 01b, length two DW per translation
+   * - invalidate completion
+     - Msg, 4-DW header routed by ID (001/10010), code 02h, requester ID of
+       the function, DW2 bits 31:16 the translation agent's ID, bits 2:0
+       the completion count, DW3 the ITag vector
+
+Byte count and lower address follow the Base Specification rules from the
+request's length and byte enables. A register read returns whole DWs.
+
+BAR map and registers
+=====================
+
+Each function has one 64-bit memory BAR0 aligned to its size, so the low
+address bits are the offset. The PF BAR0 is 64 KiB and a VF BAR0 16 KiB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - region
+     - access rule (else completer abort)
+   * - 0x0000
+     - function registers
+     - 1 or 2 DW
+   * - 0x1000
+     - entropy window
+     - reads of 1 to 16 DW inside the window, no writes
+   * - 0x2000
+     - MSI-X table
+     - 1 DW or 2 DW with all byte enables set
+   * - 0x3000
+     - MSI-X PBA
+     - as the table
+   * - 0x4000
+     - PF global registers (PF only)
+     - 1 or 2 DW
+
+Reserved bits read 0 and ignore writes. An offset with no register is
+unmapped and answered with UR. In a 2-DW access each DW goes to its own
+register. A write updates only bytes whose byte enable is set. Counters are
+32 bits and wrap.
+
+Function registers (every function)
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - FN_ID
+     - RO
+     - \-
+     - 5:0 function number, 31:16 requester ID
+   * - 0x0004
+     - FN_LEVEL
+     - RO
+     - 0
+     - 9:0 words in the function's pool
+   * - 0x0008
+     - FN_DED
+     - RO
+     - 0
+     - double-error words dropped from the pool
+   * - 0x000C
+     - FN_WORDS
+     - RO
+     - 0
+     - words granted from the pool
+   * - 0x0010
+     - FN_HEALTH
+     - RO
+     - 0
+     - 7:0 source states, 2 bits per source (0 STARTUP, 1 HEALTHY,
+       2 DEGRADED, 3 FAILED)
+   * - 0x0014
+     - FN_READS
+     - RO
+     - 0
+     - entropy-window reads completed
+   * - 0x0018
+     - FN_BUSY
+     - RO
+     - 0
+     - entropy-window reads completed busy
+   * - 0x001C
+     - FN_HELD
+     - RO
+     - 0
+     - 3:0 held reads waiting
+
+Ring registers (VFs, DMA ring engine)
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0100, 0x0104
+     - RING_BASE_LO, _HI
+     - RW
+     - 0
+     - ring base IOVA, aligned to the ring size
+   * - 0x0108
+     - RING_SIZE
+     - RW
+     - 6
+     - 3:0 k, 2^k entries of 64 bytes, 6 to 14
+   * - 0x010C
+     - RING_CTRL
+     - RW
+     - 0
+     - 0 enable
+   * - 0x0110
+     - RING_CONS
+     - RW
+     - 0
+     - consumer index; a write is the doorbell
+   * - 0x0114
+     - RING_PROD
+     - RO
+     - 0
+     - producer index
+   * - 0x0118, 0x011C
+     - RING_WB_LO, _HI
+     - RW
+     - 0
+     - write-back IOVA, 8-byte aligned
+   * - 0x0120
+     - RING_THRESH
+     - RW
+     - 0
+     - entries between MSI-X messages, 0 for none
+   * - 0x0124
+     - RING_STATUS
+     - RO
+     - 0
+     - 0 running, 3:1 shutdown cause
+   * - 0x0128, 0x012C
+     - RING_FAULT_LO, _HI
+     - RO
+     - 0
+     - IOVA of the fault
+
+PF global registers
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x4000
+     - GLB_ID
+     - RO
+     - 434D4550h
+     - identification
+   * - 0x4004
+     - GLB_ERR_SENT
+     - RO
+     - 0
+     - error records sent
+   * - 0x4008
+     - GLB_ERR_OVF
+     - RO
+     - 0
+     - overflow records sent
+   * - 0x400C
+     - GLB_VF
+     - RO
+     - 0
+     - 5:0 NumVFs, 8 VF Enable, 9 a VF reset is running
+   * - 0x4400
+     - SRC_CTRL
+     - W
+     - 0
+     - 3:0 recover source s (write 1); reads 0
+   * - 0x4404
+     - SRC_STATE
+     - RO
+     - 0
+     - 2 bits per source, as FN_HEALTH
+   * - 0x4408
+     - SRC_EVENT
+     - RW1C
+     - 0
+     - 3:0 source s changed state
+   * - 0x4410 + 16s
+     - SRC_SAMPLES
+     - RO
+     - 0
+     - valid samples of source s
+   * - 0x4414 + 16s
+     - SRC_FAILS
+     - RO
+     - 0
+     - health-test failures
+   * - 0x4418 + 16s
+     - SRC_DROPS
+     - RO
+     - 0
+     - windows dropped for lack of a buffer or tag slot
+   * - 0x441C + 16s
+     - SRC_QUARS
+     - RO
+     - 0
+     - windows quarantined
+   * - 0x4500
+     - CND_CTRL
+     - W
+     - 0
+     - 0 rerun the known-answer test; reads 0
+   * - 0x4504
+     - CND_STATUS
+     - RO
+     - 1
+     - 0 test running, 1 passed, 2 failed, 3 delivering
+   * - 0x4508
+     - CND_DIGESTS
+     - RO
+     - 0
+     - digests handed to the pools
+   * - 0x450C
+     - CND_QDROPS
+     - RO
+     - 0
+     - quarantined digests dropped
+   * - 0x4600
+     - POOL_ZERO
+     - RW
+     - 0
+     - 5:0 function, 8 all functions, 9 go (write 1), 16 busy (RO)
+   * - 0x4604
+     - POOL_SEC
+     - RO
+     - 0
+     - single-bit errors corrected
+   * - 0x4608
+     - POOL_DED
+     - RO
+     - 0
+     - double-error words dropped, all pools
+   * - 0x4700 + 4f
+     - POOL_CFG
+     - RW
+     - 4008h
+     - 3:0 weight (1 to 8), 14:8 fill cap in 8-word blocks (2 to 64)
+   * - 0x4800 + 4f
+     - HRT_CFG
+     - RW
+     - 2
+     - 3:0 held-read limit (1 to 8)
+   * - 0x4880
+     - HRT_BUSY
+     - RO
+     - 0
+     - busy completions, all functions
+   * - 0x4884
+     - HRT_EXPIRED
+     - RO
+     - 0
+     - completions at the deadline, all functions
+   * - 0x4A00
+     - ATC_TIMEOUT
+     - RW
+     - 8000h
+     - translation timeout in cycles
+
+A write of a value outside a field's range stores the nearest limit, so a
+weight of 0 reads back 1 and a cap of 100 reads back 64. For a function with
+an enabled ring the pool uses a cap of at least 4 blocks whatever
+POOL_CFG holds, because a cap of 2 or 3 blocks can leave a ring waiting for
+16 words that refill will never bring. POOL_CFG and HRT_CFG of function f
+exist for f = 0 to 32.
+
+The MSI-X table holds two vectors per function with the standard layout, and
+the PBA their pending bits.
+
+Entropy reads
+=============
+
+A read of L DW (1 to 16) from the entropy window gets one CplD of exactly L
+DW, whatever its offset inside the window. DW0 of the payload is a header,
+followed by the valid data words and then zero fill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - valid bytes after the header, 4 per word, 0 to 60
+   * - 15:8
+     - source states when the completion was built, 2 bits per source
+   * - 16
+     - busy: no tracker entry was free for the read
+   * - 17
+     - expired: the read waited until its deadline
+   * - 18
+     - reset: the function entered FLR while the read waited
+   * - 19
+     - conditioner delivering (known-answer test passed)
+
+- L = 1 gets the header alone at once and uses no entry. It does not mark the
+  function active.
+- If the pool is not empty, the read takes min(level, L - 1) words at once.
+- If the pool is empty and an entry is free and the function holds fewer
+  entries than its limit, the read waits. It completes when its pool becomes
+  non-empty, oldest first within a function, or at its deadline, 1,536 cycles
+  after arrival, with whatever the pool holds then (possibly nothing).
+- Otherwise it completes at once, empty, with the busy flag.
+- A read of 2 DW or more marks the function active (see "Pool manager"),
+  busy or not.
+- Arrival is the cycle the read's header beat is accepted on RX. The first
+  beat of its completion leaves on TX at most 2,000 cycles later, under any
+  load and with the controller returning completion credits.
+
+Words are delivered in pool order. A word read with a double error is
+dropped, and the read packs the words that remain, so its valid byte count
+can be less than the words it was granted.
+
+Entropy path
+============
+
+A window is 1,024 consecutive valid samples of one source. The first sample
+is the MSB of byte 0. Its digest is SHA-256 of the 128 window bytes, and the
+digest bytes go to one pool as 8 words: word i holds digest bytes 4i to 4i+3,
+with byte 4i in bits 7:0. A guest therefore sees the digest bytes in order in
+its payload.
+
+Health tests run on every valid sample: the repetition-count test and the
+adaptive-proportion test with a window of 1,024 samples, with cutoffs for a
+min-entropy of 0.5 bit per sample and a false-alarm rate of 2^-30. The
+cutoffs are listed in the generated health-test include file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - entered on
+     - output
+     - left on
+   * - STARTUP
+     - reset, PF recover
+     - none, samples discarded
+     - 4,096 passing samples to HEALTHY, a failure to FAILED
+   * - HEALTHY
+     - startup or requalification passed
+     - windows to the conditioner
+     - a failure to DEGRADED
+   * - DEGRADED
+     - a failure
+     - none
+     - 4,096 passing samples to HEALTHY, a failure to FAILED
+   * - FAILED
+     - a failure in STARTUP or DEGRADED
+     - none
+     - PF recover to STARTUP
+
+A failing sample quarantines its window within 64 cycles, and no byte of a
+quarantined window reaches any function. A window is lost without a digest
+when its source leaves HEALTHY, when both block buffers of its source are
+still held as it needs one, or when it is quarantined. Each case is counted
+in the source's registers.
+
+No digest leaves the conditioner before its known-answer test passes. The
+test runs after reset and on CND_CTRL. A failure stops delivery until a rerun
+passes and is reported once as an uncorrectable internal error of the PF.
+
+Pool manager
+============
+
+Each function has a pool of 512 words. A digest goes to exactly one pool,
+chosen by weighted deficit round robin.
+
+- A function is eligible when it is active, its level plus pending refill
+  words is at most its cap less one grant (8 words, or 16 with an enabled
+  ring), and it is neither in FLR nor being zeroized.
+- A function is active while it has a held read waiting or an enabled ring
+  with free entries, and for 512 cycles after each entropy-window read of
+  2 DW or more.
+- The quantum is weight x 4 bytes. A block costs 32 bytes of deficit, and an
+  eligible function whose deficit covers a block is granted one. When none
+  does, every eligible function earns its quantum in one step. A function
+  with an enabled ring is granted digests two at a time and charged for two.
+- A function that is not eligible earns nothing and keeps its deficit,
+  capped at one grant. The deficit is cleared by reset, FLR and zeroize.
+  Clearing it whenever a function went idle would starve a guest that reads
+  one word at a time with gaps longer than the active time.
+- The level counts committed words only and rises when the eighth word of a
+  digest is written.
+- While a function has a held read waiting, ring transfers take nothing from
+  its pool.
+
+Zeroize empties a pool and overwrites its 512 words with zero words with
+valid check bits. It first stops grants and refill for the pool, lets grants
+already issued finish and a refill already writing commit, cancels refill
+words whose digest has not reached the write stage (the digest goes to
+another function), resets the pointers and then sweeps. Held reads waiting
+on the pool stay waiting and complete at their deadline or when refill
+resumes.
+
+Ordering
+========
+
+- Posted TLPs leave in the order they were enqueued.
+- A register-read completion leaves after every posted TLP enqueued before
+  the read reached the register bus.
+- Entropy-window completions and translation requests are not held behind
+  posted TLPs.
+- Completions of expired held reads go ahead of every other TLP not yet
+  started.
+- Register accesses take effect in RX order, so a read returns the value of
+  the last earlier write.
+- Completions of different reads of one function may leave in any order.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two held reads of one function waiting
+     - served in arrival order
+   * - a held read and a refill of the same pool
+     - the read sees the refill only once all 8 words are written
+   * - a held read and a ring on one pool
+     - the held read is served first, and the ring takes nothing while it
+       waits
+   * - an immediate read and a ready ring on one pool
+     - order free; a ring gets 16 words or nothing
+   * - zeroize or FLR and an issued grant
+     - the grant finishes streaming before the sweep
+   * - zeroize or FLR and a refill
+     - a refill already writing commits before the sweep; later ones go to
+       another function
+   * - zeroize command while a zeroize runs
+     - its functions are added; a function already sweeping is not
+       restarted
+   * - FLR and a held read of the function
+     - the read completes at once, empty, with the reset flag
+   * - PF recover and a window in the conditioner
+     - a window already handed to the conditioner keeps its quarantine flag
+       and completes or is dropped as before
+   * - known-answer rerun and windows in the conditioner
+     - windows already in a context finish and are delivered first
+   * - a POOL_CFG or HRT_CFG write and traffic of that function
+     - the new value applies from the next refill pick or the next arrival
+   * - an error while the error queue is full
+     - pending bit set, header dropped, one overflow record later
+
+Resets
+======
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - effect
+   * - ``rst_n``
+     - Everything: pools empty, no held reads, rings disabled, translation
+       cache invalid, sources in STARTUP, registers at reset values, consumed
+       credit counts zero, error queue empty. The known-answer test runs.
+       Reads outstanding at reset get no completion and TLPs not yet sent
+       are lost. While reset is asserted and until it is released inside,
+       ``rx_ready``, ``rx_np_ok``, ``tx_valid``, ``err_valid`` and
+       ``flr_done`` are low, so no port accepts or offers a transfer.
+   * - FLR of function f
+     - Requests to f are answered with UR; f's held reads complete with the
+       reset flag; its ring stops and its unsent ring writes are dropped; its
+       translations are cleared; its pool is zeroized; its MSI-X state and
+       registers return to reset values; its TLPs already queued leave; then
+       ``flr_done[f]`` rises.
+   * - FLR of the PF, or VF Enable falling
+     - The FLR of every VF runs as well. The PF's ``flr_done`` waits for all
+       of them, and requests to a VF are answered with UR until its reset
+       ends.
+   * - PF zeroize (POOL_ZERO)
+     - The chosen pools are emptied and swept as described under "Pool
+       manager". Nothing else changes.
+   * - PF source recover (SRC_CTRL)
+     - The source goes to STARTUP and its partial window is discarded.
+       Windows handed to the conditioner are untouched. Its counters keep
+       counting.
+
+Error cases
+===========
+
+Checks apply in this order, and the first that fails decides the answer. A
+non-posted request always gets exactly one completion. Every error is
+reported once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - non-posted answer
+     - posted
+     - report
+   * - malformed: data beats not matching Length, a request crossing a 4 KiB
+       boundary, byte enables breaking the Base Specification rules, a TLP
+       prefix
+     - Cpl UR
+     - dropped
+     - malformed
+   * - poisoned (EP set)
+     - Cpl UR
+     - dropped
+     - poisoned
+   * - unsupported Fmt/Type, or a message other than an invalidate request
+     - Cpl UR
+     - dropped
+     - unsupported request
+   * - function that does not exist or is in FLR
+     - Cpl UR
+     - dropped
+     - unsupported request
+   * - unmapped offset
+     - Cpl UR
+     - dropped
+     - unsupported request
+   * - access rule broken
+     - Cpl CA
+     - dropped
+     - completer abort
+
+Unit interfaces
+===============
+
+Units share ``clk`` and the synchronized reset ``rst_n``. Names below are
+port names and the top-level nets that join them.
+
+Register bus
+------------
+
+RX decode drives one access per cycle at most to every unit. Each unit
+answers in the next cycle from flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``rb_valid``, ``rb_write``
+     - 1, 1
+     - access, write or read
+   * - ``rb_func``, ``rb_addr``
+     - 6, 16
+     - function and byte offset in its BAR0 (bits 1:0 zero)
+   * - ``rb_wdata``, ``rb_be``
+     - 32, 4
+     - write data and byte enables
+   * - ``<unit>_rb_hit``
+     - 1
+     - the unit owns the register, one cycle after ``rb_valid``
+   * - ``<unit>_rb_rdata``
+     - 32
+     - read data with the hit, zero otherwise
+
+``ctl_flr_busy[32:0]`` from function control marks functions in FLR, and
+each unit returns their registers to reset values while it is set.
+
+Source front end to conditioner
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``sfe_cnd_blk_valid``
+     - 4
+     - head block buffer of source s full
+   * - ``sfe_cnd_blk_last``
+     - 4
+     - 0 block 0, 1 block 1 of its window
+   * - ``sfe_cnd_blk_slot``
+     - 8
+     - window tag slot, 2 bits per source
+   * - ``sfe_cnd_blk_seq``
+     - 32
+     - fill stamp, 8 bits per source, older is smaller modulo 256
+   * - ``sfe_cnd_blk_data``
+     - 2048
+     - 512 bits per source, bit 511 the first sample
+   * - ``cnd_sfe_blk_take``
+     - 4
+     - one-hot pulse, head block copied
+   * - ``sfe_cnd_quar``
+     - 16
+     - quarantine flag per source and slot, index 4s + slot
+   * - ``cnd_sfe_rel_valid``, ``_src``, ``_slot``
+     - 1, 2, 2
+     - digest of that window left the conditioner, slot free
+   * - ``sfe_src_state``
+     - 8
+     - source states, to every unit that reports health
+   * - ``sfe_health_event``
+     - 1
+     - pulse on a source state change (PF MSI-X vector 0)
+
+A slot is never reused before its release. A window quarantined before its
+block 0 is handed over is discarded by the front end. One quarantined later
+still hands over its block 1 at once so that the context finishes and drops
+it. The conditioner takes block 1 only after its block 0 has finished, takes
+a block 0 only when its source's midstate is free and no other block 0 of
+the source is in a context, and takes the oldest eligible block first. The
+quarantine flag is read when the window's last compression ends.
+
+Conditioner to pool manager
+---------------------------
+
+``cnd_pool_valid``, ``pool_cnd_ready``, ``cnd_pool_digest[255:0]`` (word i in
+bits 32i+31:32i, in delivery byte order) and ``cnd_pool_src[1:0]``.
+``cnd_kat_ok`` is high while the conditioner delivers, and
+``cnd_ctl_kat_fail`` pulses once per failed known-answer test.
+
+RX decode to held-read tracker
+------------------------------
+
+A valid/ready request per entropy-window read: ``rxd_hrt_valid``,
+``hrt_rxd_ready``, ``rxd_hrt_func[5:0]``, ``rxd_hrt_rid[15:0]``,
+``rxd_hrt_tag[9:0]``, ``rxd_hrt_tc[2:0]``, ``rxd_hrt_attr[2:0]``,
+``rxd_hrt_len[4:0]`` (1 to 16), ``rxd_hrt_la[6:0]`` (lower address),
+``rxd_hrt_bc[11:0]`` (byte count) and ``rxd_hrt_arrival[11:0]``, the value of
+``rxd_time[11:0]`` when the header beat was accepted. ``rxd_time`` is a
+free-running cycle count from RX decode.
+
+Held-read tracker and pool manager
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``hrt_pool_req_valid``, ``pool_hrt_req_ready``
+     - 1, 1
+     - take request
+   * - ``hrt_pool_req_func``, ``hrt_pool_req_words``
+     - 6, 4
+     - pool and words wanted (0 to 15)
+   * - ``pool_hrt_gnt_valid``, ``pool_hrt_gnt_words``
+     - 1, 4
+     - one grant per request, in request order: min(wanted, level)
+   * - ``pool_hrt_word_valid``, ``pool_hrt_word_data``, ``pool_hrt_word_bad``
+     - 1, 32, 1
+     - granted words in grant order, each once; bad marks a dropped
+       double-error word
+   * - ``pool_hrt_nonempty``
+     - 33
+     - pool level above zero and pool not being zeroized
+   * - ``hrt_pool_wait``
+     - 33
+     - function has a held read waiting
+   * - ``hrt_pool_act_valid``, ``hrt_pool_act_func``
+     - 1, 6
+     - a window read of 2 DW or more arrived
+
+DMA ring engine and pool manager
+--------------------------------
+
+``dma_pool_req_valid``, ``pool_dma_req_ready``, ``dma_pool_req_func``;
+``pool_dma_gnt_valid``, ``pool_dma_gnt_ok`` (16 words or none);
+``pool_dma_word_valid``, ``pool_dma_word_data[31:0]``, ``pool_dma_word_bad``;
+``pool_dma_avail[32:0]`` (at least 16 words and no held read waiting);
+``dma_pool_ring_on[32:0]`` (ring enabled with free entries).
+
+TX arbiter ports
+----------------
+
+Each producer port is a packet stream: ``<p>_txa_valid``, ``txa_<p>_ready``,
+``<p>_txa_sop``, ``<p>_txa_eop``, ``<p>_txa_data[127:0]``. The first beat is a
+descriptor from the descriptor layouts in the TLP include file, and the
+payload beats follow. The ports are ``rxd`` and ``hrt`` (completion
+descriptors), ``pst`` (posted descriptors: MemWr and invalidate completion)
+and ``npr`` (translation requests). ``txa_ctl_pending[32:0]`` marks functions
+with a TLP accepted but not yet sent.
+
+Function control
+----------------
+
+``ctl_rid[527:0]`` holds the 33 requester IDs (function f in bits
+16f+15:16f). ``ctl_func_ok[32:0]`` marks functions that exist and are not in
+FLR. ``ctl_flr_busy[32:0]`` marks functions in FLR. Units report FLR
+progress with ``hrt_flr_done[32:0]`` (no entry of f left) and
+``pool_flr_done[32:0]`` (f's zeroize finished), and errors with
+``rxd_ctl_err_valid``, ``rxd_ctl_err_func``, ``rxd_ctl_err_type``,
+``rxd_ctl_err_hdr``, ``pool_ctl_ded_valid``, ``pool_ctl_ded_func`` and
+``cnd_ctl_kat_fail``. Function control takes every report in the cycle it
+is offered.
+
+RX decode to translation cache
+------------------------------
+
+Translation completions and invalidate requests go on as whole TLPs, in
+arrival order, on ``rxd_atc_valid``, ``atc_rxd_ready``, ``rxd_atc_sop``,
+``rxd_atc_eop``, ``rxd_atc_data[127:0]`` and ``rxd_atc_func[5:0]``.

@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# Runs the named tests in parallel and prints one line per test and a total.
+# Tests listed in dv/known_failures.txt may fail without failing the suite.
+set -u
+jobs=$1
+shift
+root=$(cd "$(dirname "$0")/.." && pwd)
+logs=$root/build/logs
+mkdir -p "$logs"
+known=$(grep -v '^#' "$root/dv/known_failures.txt" 2>/dev/null | awk '{print $1}')
+
+run_one() {
+  local t=$1
+  if make -C "$root" --no-print-directory "test-$t" >"$logs/$t.log" 2>&1; then
+    echo "PASS $t"
+  else
+    echo "FAIL $t"
+  fi
+}
+export -f run_one
+export root logs
+
+results=$(printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
+pass=0
+fail=0
+xfail=0
+while read -r verdict t; do
+  [ -z "$t" ] && continue
+  if [ "$verdict" = PASS ]; then
+    pass=$((pass + 1))
+    if grep -qx "$t" <<<"$known"; then
+      echo "PASS  $t (listed as a known failure; remove it from the list)"
+    else
+      echo "PASS  $t"
+    fi
+  elif grep -qx "$t" <<<"$known"; then
+    xfail=$((xfail + 1))
+    echo "KNOWN $t (log: build/logs/$t.log)"
+  else
+    fail=$((fail + 1))
+    echo "FAIL  $t (log: build/logs/$t.log)"
+    tail -n 20 "$logs/$t.log" | sed 's/^/      /'
+  fi
+done < <(sort -k2 <<<"$results")
+echo "known failures: $xfail"
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ] && [ $((pass + xfail)) -gt 0 ]

@@ -1,0 +1,66 @@
+// Sizes and limits shared by every unit.
+
+// FUNCTIONS
+localparam CM_NFUNC = 33;  // PF is function 0, VFs are 1 to 32
+localparam CM_NVF = 32;
+localparam CM_FUNC_W = 6;
+localparam CM_RID_W = 16;
+
+// SOURCES AND CONDITIONER
+localparam CM_NSRC = 4;
+localparam CM_SRC_W = 2;
+localparam CM_SLOT_W = 2;  // window tag slots per source
+localparam CM_NSLOT = 4;
+localparam CM_BLOCK_W = 512;
+localparam CM_WINDOW_SAMPLES = 1024;
+localparam CM_STARTUP_SAMPLES = 4096;
+localparam CM_SEQ_W = 8;
+localparam CM_DIGEST_W = 256;
+localparam CM_DIGEST_WORDS = 8;
+
+localparam CM_SRC_STARTUP = 2'd0;
+localparam CM_SRC_HEALTHY = 2'd1;
+localparam CM_SRC_DEGRADED = 2'd2;
+localparam CM_SRC_FAILED = 2'd3;
+
+// POOLS
+localparam CM_WORD_W = 32;
+localparam CM_ECC_W = 39;  // SECDED (39,32)
+localparam CM_POOL_WORDS = 512;
+localparam CM_POOL_AW = 9;
+localparam CM_LEVEL_W = 10;  // 0 to 512 words
+localparam CM_POOL_BANKS = 9;  // function f lives in bank f/4
+localparam CM_BANK_FUNCS = 4;
+localparam CM_BANK_DEPTH = 2048;
+localparam CM_BANK_AW = 11;
+localparam CM_DMA_GRANT_WORDS = 16;
+localparam CM_ACTIVE_CYCLES = 512;
+
+localparam CM_WEIGHT_W = 4;
+localparam CM_WEIGHT_MIN = 1;
+localparam CM_WEIGHT_MAX = 8;
+localparam CM_WEIGHT_DEF = 8;
+localparam CM_QUANTUM_UNIT = 4;  // bytes per weight unit per round
+localparam CM_BLOCK_BYTES = 32;
+localparam CM_CAP_W = 7;
+localparam CM_CAP_MIN = 2;  // blocks
+localparam CM_CAP_MIN_RING = 4;  // blocks, with an enabled ring
+localparam CM_CAP_MAX = 64;
+localparam CM_CAP_DEF = 64;
+
+// HELD-READ TRACKER
+localparam CM_HRT_ENTRIES = 32;
+localparam CM_HRT_IDX_W = 5;
+localparam CM_HRT_LIMIT_W = 4;
+localparam CM_HRT_LIMIT_MIN = 1;
+localparam CM_HRT_LIMIT_MAX = 8;
+localparam CM_HRT_LIMIT_DEF = 2;
+localparam CM_HRT_DEADLINE = 1536;
+localparam CM_TIME_W = 12;  // arrival stamps, wrap at 4,096 cycles
+localparam CM_RD_MAX_DW = 16;
+localparam CM_RD_LEN_W = 5;
+
+// FUNCTION CONTROL
+localparam CM_ERRQ_DEPTH = 4;
+localparam CM_ERR_TYPE_W = 3;
+localparam CM_NERR_TYPES = 7;
