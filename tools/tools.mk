@@ -1,0 +1,18 @@
+# Tool commands for the make targets: simulator (Poppy), synthesis (gatesyn).
+
+SIM := poppy sim
+SIM_OPTS := --timescale 1ns/1ps
+SIM_RANDOM_INIT = --two-state=random:$(SEED) --two-state-module $(1)
+
+SYNTH := gatesyn
+SYNTH_LINT_OPTS := --rules chip --no-latches
+
+# $(1) test name: run it in $(BUILD)/$(1)
+define sim_run
+cd $(BUILD)/$(1) && $(SIM) $(SIM_OPTS) $(addprefix -F $(ROOT)/,$($(1).files)) --top $($(1).top) --seed $(or $($(1).seed),$(SEED)) $(if $($(1).random_init),$(call SIM_RANDOM_INIT,$($(1).random_init))) $($(1).args)
+endef
+
+# $(1) top module, $(2) file list: structural checks on the whole design
+define elab_run
+$(SYNTH) lint --top $(1) $(SYNTH_LINT_OPTS) -F $(2)
+endef
