@@ -1,0 +1,2 @@
+../../checkers/cm_cnd_chk.sv
+tb_cnd.sv
