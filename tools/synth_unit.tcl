@@ -1,0 +1,60 @@
+# Synthesis of one unit at the ASAP7 slow corner (gatesyn).
+# Arguments: top module, file list, SDC, output folder.
+lassign $argv top file_list sdc out_dir
+
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set libs [list \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz]
+
+# Dont-use list of the platform configuration
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# FILE LIST
+set list_dir [file dirname [file normalize $file_list]]
+set sources {}
+set includes {}
+set fh [open $file_list r]
+foreach line [split [read $fh] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  if {[string match "+incdir+*" $line]} {
+    foreach dir [lrange [split $line +] 2 end] {
+      if {$dir ne ""} {
+        lappend includes [file join $list_dir $dir]
+      }
+    }
+  } else {
+    lappend sources [file join $list_dir $line]
+  }
+}
+close $fh
+
+# READ AND BUILD
+read_liberty -dont_use $dont_use {*}$libs
+set rtl_options [list -top $top -language 1364-2005]
+foreach dir $includes {
+  lappend rtl_options -include $dir
+}
+read_rtl {*}$rtl_options {*}$sources
+set_design_rules -same_polarity
+link_design $top
+read_sdc $sdc
+synthesize
+
+# REPORTS
+file mkdir $out_dir
+write_verilog $out_dir/$top.v
+report_checks -path_count 1 > $out_dir/worst_path.txt
+report_estimate -path_count 3 > $out_dir/estimate.txt
+report_checks -path_count 20 -format end > $out_dir/endpoints.txt
+report_design_area > $out_dir/area.txt
+report_cell_usage > $out_dir/cells.txt
+report_wns
+report_tns
+report_design_area
