@@ -5,7 +5,10 @@ SIM_OPTS := --timescale 1ns/1ps
 SIM_RANDOM_INIT = --two-state=random:$(SEED) --two-state-module $(1)
 
 SYNTH := gatesyn
-SYNTH_LINT_OPTS := --rules chip --no-latches
+SYNTH_LINT_OPTS := --rules chip --no-latches --check-all
+
+# Models of the SRAM macros are trusted and not judged by the structural check.
+SYNTH_MACRO_MODELS := $(wildcard $(ROOT)/rtl/sim/fakeram*.v)
 
 # $(1) test name: run it in $(BUILD)/$(1)
 define sim_run
@@ -14,5 +17,7 @@ endef
 
 # $(1) top module, $(2) file list: structural checks on the whole design
 define elab_run
-$(SYNTH) lint --top $(1) $(SYNTH_LINT_OPTS) -F $(2)
+$(SYNTH) lint --top $(1) $(SYNTH_LINT_OPTS) $(addprefix --ours ,$(SYNTH_MACRO_MODELS)) -F $(2)
 endef
+
+include tools/synth.mk
