@@ -1,0 +1,3 @@
+../../models/cm_noise_src.sv
+../../checkers/cm_sfe_chk.sv
+tb_sfe.sv
