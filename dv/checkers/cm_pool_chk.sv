@@ -1,0 +1,160 @@
+module cm_pool_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         cnd_pool_valid,
+    input logic         pool_cnd_ready,
+    input logic [255:0] cnd_pool_digest,
+    input logic         hrt_pool_req_valid,
+    input logic         pool_hrt_req_ready,
+    input logic [  5:0] hrt_pool_req_func,
+    input logic [  3:0] hrt_pool_req_words,
+    input logic         pool_hrt_gnt_valid,
+    input logic [  3:0] pool_hrt_gnt_words,
+    input logic         pool_hrt_word_valid,
+    input logic         dma_pool_req_valid,
+    input logic         pool_dma_req_ready,
+    input logic [  5:0] dma_pool_req_func,
+    input logic         pool_dma_gnt_valid,
+    input logic         pool_dma_gnt_ok,
+    input logic         pool_dma_word_valid,
+    input logic [ 32:0] pool_hrt_nonempty,
+    input logic [ 32:0] ctl_flr_busy,
+    input logic [ 32:0] pool_flr_done,
+    input logic [329:0] level,
+    input logic [329:0] pending,
+    input logic [ 32:0] zeroizing,
+    input logic         take_valid,
+    input logic [  5:0] take_func,
+    input logic [  4:0] take_words,
+    input logic         dma_job_push,
+    input logic [ 19:0] job_data
+);
+
+  logic [329:0] level_prev;
+  int hrt_open;
+  int dma_open;
+  int hrt_words_owed;
+  int dma_words_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_prev <= '0;
+      hrt_open <= 0;
+      dma_open <= 0;
+      hrt_words_owed <= 0;
+      dma_words_owed <= 0;
+    end else begin
+      level_prev <= level;
+      hrt_open <= hrt_open + (hrt_pool_req_valid && pool_hrt_req_ready) - pool_hrt_gnt_valid;
+      dma_open <= dma_open + (dma_pool_req_valid && pool_dma_req_ready) - pool_dma_gnt_valid;
+      hrt_words_owed <= hrt_words_owed + (pool_hrt_gnt_valid ? pool_hrt_gnt_words : 0) -
+                        pool_hrt_word_valid;
+      dma_words_owed <= dma_words_owed + ((pool_dma_gnt_valid && pool_dma_gnt_ok) ? 16 : 0) -
+                        pool_dma_word_valid;
+    end
+  end
+
+  // HANDSHAKES
+  a_cnd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnd_pool_valid && !pool_cnd_ready |=> cnd_pool_valid && $stable(
+      cnd_pool_digest
+  ))
+  else $error("digest dropped or changed before the pool took it");
+
+  a_hrt_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hrt_pool_req_valid && !pool_hrt_req_ready |=>
+      hrt_pool_req_valid && $stable(
+      hrt_pool_req_func
+  ) && $stable(
+      hrt_pool_req_words
+  ))
+  else $error("held-read take request dropped or changed while waiting");
+
+  a_dma_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_pool_req_valid && !pool_dma_req_ready |=> dma_pool_req_valid && $stable(
+      dma_pool_req_func
+  ))
+  else $error("DMA take request dropped or changed while waiting");
+
+  a_hrt_grant_open :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_hrt_gnt_valid |-> hrt_open > 0)
+  else $error("held-read grant with no request open");
+
+  a_dma_grant_open :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_dma_gnt_valid |-> dma_open > 0)
+  else $error("DMA grant with no request open");
+
+  a_hrt_words_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_hrt_word_valid |-> hrt_words_owed > 0)
+  else $error("held-read word beyond its grants");
+
+  a_dma_words_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_dma_word_valid |-> dma_words_owed > 0)
+  else $error("DMA word beyond its grants");
+
+  // GRANTS
+  a_grant_within_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_valid |-> take_words <= level_prev[take_func*10+:10])
+  else $error("pool %0d granted %0d words above its level", take_func, take_words);
+
+  a_dma_sixteen :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_job_push |-> job_data[4:0] == 5'd16)
+  else $error("DMA grant of %0d words", job_data[4:0]);
+
+  a_zeroize_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) (pool_hrt_nonempty & zeroizing) == '0)
+  else $error("pool shown non-empty while being zeroized");
+
+  a_flr_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (pool_flr_done & ~ctl_flr_busy) == '0)
+  else $error("pool_flr_done without FLR");
+
+  // LEVELS
+  for (genvar f = 0; f < 33; f++) begin : g_func
+    a_level_max :
+    assert property (@(posedge clk) disable iff (!rst_n) level[f*10+:10] <= 10'd512)
+    else $error("pool %0d level above 512", f);
+
+    a_fill_max :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        level[f*10+:10] + pending[f*10+:10] <= 11'd512)
+    else $error("pool %0d level and pending refill above 512", f);
+  end
+
+endmodule
+
+bind cm_pool cm_pool_chk u_cm_pool_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cnd_pool_valid     (cnd_pool_valid),
+    .pool_cnd_ready     (pool_cnd_ready),
+    .cnd_pool_digest    (cnd_pool_digest),
+    .hrt_pool_req_valid (hrt_pool_req_valid),
+    .pool_hrt_req_ready (pool_hrt_req_ready),
+    .hrt_pool_req_func  (hrt_pool_req_func),
+    .hrt_pool_req_words (hrt_pool_req_words),
+    .pool_hrt_gnt_valid (pool_hrt_gnt_valid),
+    .pool_hrt_gnt_words (pool_hrt_gnt_words),
+    .pool_hrt_word_valid(pool_hrt_word_valid),
+    .dma_pool_req_valid (dma_pool_req_valid),
+    .pool_dma_req_ready (pool_dma_req_ready),
+    .dma_pool_req_func  (dma_pool_req_func),
+    .pool_dma_gnt_valid (pool_dma_gnt_valid),
+    .pool_dma_gnt_ok    (pool_dma_gnt_ok),
+    .pool_dma_word_valid(pool_dma_word_valid),
+    .pool_hrt_nonempty  (pool_hrt_nonempty),
+    .ctl_flr_busy       (ctl_flr_busy),
+    .pool_flr_done      (pool_flr_done),
+    .level              (level),
+    .pending            (pending),
+    .zeroizing          (zeroizing),
+    .take_valid         (take_valid),
+    .take_func          (take_func),
+    .take_words         (take_words),
+    .dma_job_push       (dma_job_push),
+    .job_data           (job_data)
+);

@@ -1,0 +1,233 @@
+// Pool manager: 33 entropy pools in SECDED SRAM, refill, takes and zeroize.
+module cm_pool (
+    input wire clk,
+    input wire rst_n,
+
+    // CONDITIONER
+    input  wire         cnd_pool_valid,
+    output wire         pool_cnd_ready,
+    input  wire [255:0] cnd_pool_digest,
+    input  wire [  1:0] cnd_pool_src,
+
+    // HELD-READ TRACKER
+    input  wire        hrt_pool_req_valid,
+    output wire        pool_hrt_req_ready,
+    input  wire [ 5:0] hrt_pool_req_func,
+    input  wire [ 3:0] hrt_pool_req_words,
+    output wire        pool_hrt_gnt_valid,
+    output wire [ 3:0] pool_hrt_gnt_words,
+    output wire        pool_hrt_word_valid,
+    output wire [31:0] pool_hrt_word_data,
+    output wire        pool_hrt_word_bad,
+    output wire [32:0] pool_hrt_nonempty,
+    input  wire [32:0] hrt_pool_wait,
+    input  wire        hrt_pool_act_valid,
+    input  wire [ 5:0] hrt_pool_act_func,
+
+    // DMA RING ENGINE
+    input  wire        dma_pool_req_valid,
+    output wire        pool_dma_req_ready,
+    input  wire [ 5:0] dma_pool_req_func,
+    output wire        pool_dma_gnt_valid,
+    output wire        pool_dma_gnt_ok,
+    output wire        pool_dma_word_valid,
+    output wire [31:0] pool_dma_word_data,
+    output wire        pool_dma_word_bad,
+    output wire [32:0] pool_dma_avail,
+    input  wire [32:0] dma_pool_ring_on,
+
+    // REGISTER BUS
+    input  wire        rb_valid,
+    input  wire        rb_write,
+    input  wire [ 5:0] rb_func,
+    input  wire [15:0] rb_addr,
+    input  wire [31:0] rb_wdata,
+    input  wire [ 3:0] rb_be,
+    output wire        pool_rb_hit,
+    output wire [31:0] pool_rb_rdata,
+
+    // FUNCTION CONTROL
+    input  wire [32:0] ctl_flr_busy,
+    output wire [32:0] pool_flr_done,
+    output wire        pool_ctl_ded_valid,
+    output wire [ 5:0] pool_ctl_ded_func
+);
+
+  wire [131:0] cfg_weight;
+  wire [230:0] cfg_cap;
+  wire         zero_go;
+  wire         zero_all;
+  wire [  5:0] zero_func;
+  wire         zero_busy;
+  wire [ 32:0] zeroizing;
+  wire [ 32:0] zero_clear;
+  wire [ 32:0] drain_busy;
+  wire [ 32:0] write_busy;
+  wire [329:0] level;
+  // Pending counts are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [329:0] pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire         take_valid;
+  wire [  5:0] take_func;
+  wire [  4:0] take_words;
+  wire         hrt_job_push;
+  wire         dma_job_push;
+  wire [ 19:0] job_data;
+  wire         hrt_job_full;
+  wire         dma_job_full;
+  wire         job_done;
+  wire [  5:0] job_done_func;
+  wire         commit_valid;
+  wire [  5:0] commit_func;
+  wire         wr_start;
+  wire [  5:0] wr_func;
+  wire [  8:0] wr_base;
+  wire [255:0] wr_digest;
+  wire [  8:0] sweep_req;
+  wire [ 98:0] sweep_addr;
+  wire [  8:0] sweep_gnt;
+  wire         sec_valid;
+
+  // The source of a digest does not steer the pick
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  1:0] unused_src = cnd_pool_src;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cm_pool_regs u_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rb_valid     (rb_valid),
+      .rb_write     (rb_write),
+      .rb_func      (rb_func),
+      .rb_addr      (rb_addr),
+      .rb_wdata     (rb_wdata),
+      .rb_be        (rb_be),
+      .pool_rb_hit  (pool_rb_hit),
+      .pool_rb_rdata(pool_rb_rdata),
+      .flr_busy     (ctl_flr_busy),
+      .level        (level),
+      .take_valid   (take_valid),
+      .take_func    (take_func),
+      .take_words   (take_words),
+      .ded_valid    (pool_ctl_ded_valid),
+      .ded_func     (pool_ctl_ded_func),
+      .sec_valid    (sec_valid),
+      .zero_busy    (zero_busy),
+      .cfg_weight   (cfg_weight),
+      .cfg_cap      (cfg_cap),
+      .zero_go      (zero_go),
+      .zero_all     (zero_all),
+      .zero_func    (zero_func)
+  );
+
+  cm_pool_take u_take (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .hrt_pool_req_valid(hrt_pool_req_valid),
+      .pool_hrt_req_ready(pool_hrt_req_ready),
+      .hrt_pool_req_func (hrt_pool_req_func),
+      .hrt_pool_req_words(hrt_pool_req_words),
+      .pool_hrt_gnt_valid(pool_hrt_gnt_valid),
+      .pool_hrt_gnt_words(pool_hrt_gnt_words),
+      .pool_hrt_nonempty (pool_hrt_nonempty),
+      .hrt_pool_wait     (hrt_pool_wait),
+      .dma_pool_req_valid(dma_pool_req_valid),
+      .pool_dma_req_ready(pool_dma_req_ready),
+      .dma_pool_req_func (dma_pool_req_func),
+      .pool_dma_gnt_valid(pool_dma_gnt_valid),
+      .pool_dma_gnt_ok   (pool_dma_gnt_ok),
+      .pool_dma_avail    (pool_dma_avail),
+      .hrt_job_full      (hrt_job_full),
+      .dma_job_full      (dma_job_full),
+      .hrt_job_push      (hrt_job_push),
+      .dma_job_push      (dma_job_push),
+      .job_data          (job_data),
+      .job_done          (job_done),
+      .job_done_func     (job_done_func),
+      .commit_valid      (commit_valid),
+      .commit_func       (commit_func),
+      .zeroizing         (zeroizing),
+      .zero_clear        (zero_clear),
+      .level             (level),
+      .drain_busy        (drain_busy),
+      .take_valid        (take_valid),
+      .take_func         (take_func),
+      .take_words        (take_words)
+  );
+
+  cm_pool_drr u_drr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cnd_pool_valid    (cnd_pool_valid),
+      .pool_cnd_ready    (pool_cnd_ready),
+      .cnd_pool_digest   (cnd_pool_digest),
+      .hrt_pool_wait     (hrt_pool_wait),
+      .hrt_pool_act_valid(hrt_pool_act_valid),
+      .hrt_pool_act_func (hrt_pool_act_func),
+      .dma_pool_ring_on  (dma_pool_ring_on),
+      .flr_busy          (ctl_flr_busy),
+      .cfg_weight        (cfg_weight),
+      .cfg_cap           (cfg_cap),
+      .level             (level),
+      .zeroizing         (zeroizing),
+      .zero_clear        (zero_clear),
+      .pending           (pending),
+      .write_busy        (write_busy),
+      .wr_start          (wr_start),
+      .wr_func           (wr_func),
+      .wr_base           (wr_base),
+      .wr_digest         (wr_digest),
+      .commit_valid      (commit_valid),
+      .commit_func       (commit_func)
+  );
+
+  cm_pool_zero u_zero (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .zero_go      (zero_go),
+      .zero_all     (zero_all),
+      .zero_func    (zero_func),
+      .flr_busy     (ctl_flr_busy),
+      .drain_busy   (drain_busy),
+      .write_busy   (write_busy),
+      .zeroizing    (zeroizing),
+      .zero_clear   (zero_clear),
+      .pool_flr_done(pool_flr_done),
+      .zero_busy    (zero_busy),
+      .sweep_req    (sweep_req),
+      .sweep_addr   (sweep_addr),
+      .sweep_gnt    (sweep_gnt)
+  );
+
+  cm_pool_sram u_sram (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .hrt_job_push       (hrt_job_push),
+      .dma_job_push       (dma_job_push),
+      .job_data           (job_data),
+      .hrt_job_full       (hrt_job_full),
+      .dma_job_full       (dma_job_full),
+      .job_done           (job_done),
+      .job_done_func      (job_done_func),
+      .wr_start           (wr_start),
+      .wr_func            (wr_func),
+      .wr_base            (wr_base),
+      .wr_digest          (wr_digest),
+      .commit_valid       (commit_valid),
+      .commit_func        (commit_func),
+      .sweep_req          (sweep_req),
+      .sweep_addr         (sweep_addr),
+      .sweep_gnt          (sweep_gnt),
+      .pool_hrt_word_valid(pool_hrt_word_valid),
+      .pool_hrt_word_data (pool_hrt_word_data),
+      .pool_hrt_word_bad  (pool_hrt_word_bad),
+      .pool_dma_word_valid(pool_dma_word_valid),
+      .pool_dma_word_data (pool_dma_word_data),
+      .pool_dma_word_bad  (pool_dma_word_bad),
+      .ded_valid          (pool_ctl_ded_valid),
+      .ded_func           (pool_ctl_ded_func),
+      .sec_valid          (sec_valid)
+  );
+
+endmodule

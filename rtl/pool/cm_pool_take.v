@@ -1,0 +1,207 @@
+// Take stage: grants for held reads and DMA, pool levels and read pointers.
+module cm_pool_take (
+    input wire clk,
+    input wire rst_n,
+
+    // HELD-READ TRACKER
+    input  wire        hrt_pool_req_valid,
+    output wire        pool_hrt_req_ready,
+    input  wire [ 5:0] hrt_pool_req_func,
+    input  wire [ 3:0] hrt_pool_req_words,
+    output reg         pool_hrt_gnt_valid,
+    output reg  [ 3:0] pool_hrt_gnt_words,
+    output wire [32:0] pool_hrt_nonempty,
+    input  wire [32:0] hrt_pool_wait,
+
+    // DMA RING ENGINE
+    input  wire        dma_pool_req_valid,
+    output wire        pool_dma_req_ready,
+    input  wire [ 5:0] dma_pool_req_func,
+    output reg         pool_dma_gnt_valid,
+    output reg         pool_dma_gnt_ok,
+    output reg  [32:0] pool_dma_avail,
+
+    // FETCH JOBS
+    input  wire        hrt_job_full,
+    input  wire        dma_job_full,
+    output reg         hrt_job_push,
+    output reg         dma_job_push,
+    output reg  [19:0] job_data,      // {func, start address, words}
+    input  wire        job_done,
+    input  wire [ 5:0] job_done_func,
+
+    // POOL STATE
+    input  wire         commit_valid,
+    input  wire [  5:0] commit_func,
+    input  wire [ 32:0] zeroizing,
+    input  wire [ 32:0] zero_clear,
+    output wire [329:0] level,
+    output wire [ 32:0] drain_busy,
+    output reg          take_valid,
+    output reg  [  5:0] take_func,
+    output reg  [  4:0] take_words
+);
+
+  // The include file is shared by every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam JOB_CNT_W = 4;
+
+  reg  [CM_LEVEL_W-1:0] level_q                         [0:CM_NFUNC-1];
+  reg  [CM_POOL_AW-1:0] rd_ptr_q                        [0:CM_NFUNC-1];
+  reg  [ JOB_CNT_W-1:0] jobs_q                          [0:CM_NFUNC-1];
+
+  // Stage 1 holds the request, stage 2 the selected pool state
+  reg                   req_s1;
+  reg                   dma_s1;
+  reg  [ CM_FUNC_W-1:0] func_s1;
+  reg  [           3:0] words_s1;
+  reg                   req_s2;
+  reg                   dma_s2;
+  reg  [ CM_FUNC_W-1:0] func_s2;
+  reg  [           3:0] words_s2;
+  reg  [CM_LEVEL_W-1:0] level_s2;
+  reg  [CM_POOL_AW-1:0] rd_ptr_s2;
+  reg                   blocked_s2;
+
+  // ACCEPT
+  // One request is in the stage at a time, so a grant always sees the level
+  // left by the previous one.
+  wire                  stage_free = !req_s1 && !req_s2;
+  assign pool_hrt_req_ready = stage_free && !hrt_job_full;
+  assign pool_dma_req_ready = stage_free && !dma_job_full && !hrt_pool_req_valid;
+
+  wire hrt_accept = hrt_pool_req_valid && pool_hrt_req_ready;
+  wire dma_accept = dma_pool_req_valid && pool_dma_req_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_s1   <= 1'b0;
+      dma_s1   <= 1'b0;
+      func_s1  <= {CM_FUNC_W{1'b0}};
+      words_s1 <= 4'd0;
+    end else begin
+      req_s1 <= hrt_accept || dma_accept;
+      if (hrt_accept) begin
+        dma_s1   <= 1'b0;
+        func_s1  <= hrt_pool_req_func;
+        words_s1 <= hrt_pool_req_words;
+      end else if (dma_accept) begin
+        dma_s1   <= 1'b1;
+        func_s1  <= dma_pool_req_func;
+        words_s1 <= 4'd0;
+      end
+    end
+  end
+
+  // SELECT POOL STATE
+  wire func_ok_s1 = (func_s1 < CM_NFUNC);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_s2     <= 1'b0;
+      dma_s2     <= 1'b0;
+      func_s2    <= {CM_FUNC_W{1'b0}};
+      words_s2   <= 4'd0;
+      level_s2   <= {CM_LEVEL_W{1'b0}};
+      rd_ptr_s2  <= {CM_POOL_AW{1'b0}};
+      blocked_s2 <= 1'b0;
+    end else begin
+      req_s2 <= req_s1;
+      if (req_s1) begin
+        dma_s2    <= dma_s1;
+        func_s2   <= func_s1;
+        words_s2  <= words_s1;
+        level_s2  <= func_ok_s1 ? level_q[func_s1] : {CM_LEVEL_W{1'b0}};
+        rd_ptr_s2 <= func_ok_s1 ? rd_ptr_q[func_s1] : {CM_POOL_AW{1'b0}};
+        blocked_s2 <= !func_ok_s1 || zeroizing[func_s1] ||
+                      (dma_s1 && hrt_pool_wait[func_s1]);
+      end
+    end
+  end
+
+  // GRANT
+  wire dma_ok = !blocked_s2 && (level_s2 >= CM_DMA_GRANT_WORDS);
+  wire [4:0] hrt_words = blocked_s2 ? 5'd0 :
+                         (level_s2 < {6'd0, words_s2}) ? level_s2[4:0] : {1'b0, words_s2};
+  wire [4:0] grant_s2 = dma_s2 ? (dma_ok ? CM_DMA_GRANT_WORDS[4:0] : 5'd0) : hrt_words;
+  wire take_s2 = req_s2 && (grant_s2 != 5'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_hrt_gnt_valid <= 1'b0;
+      pool_hrt_gnt_words <= 4'd0;
+      pool_dma_gnt_valid <= 1'b0;
+      pool_dma_gnt_ok    <= 1'b0;
+      hrt_job_push       <= 1'b0;
+      dma_job_push       <= 1'b0;
+      job_data           <= 20'd0;
+      take_valid         <= 1'b0;
+      take_func          <= {CM_FUNC_W{1'b0}};
+      take_words         <= 5'd0;
+    end else begin
+      pool_hrt_gnt_valid <= req_s2 && !dma_s2;
+      pool_hrt_gnt_words <= hrt_words[3:0];
+      pool_dma_gnt_valid <= req_s2 && dma_s2;
+      pool_dma_gnt_ok    <= dma_ok;
+      hrt_job_push       <= take_s2 && !dma_s2;
+      dma_job_push       <= take_s2 && dma_s2;
+      job_data           <= {func_s2, rd_ptr_s2, grant_s2};
+      take_valid         <= take_s2;
+      take_func          <= func_s2;
+      take_words         <= grant_s2;
+    end
+  end
+
+  // LEVELS, POINTERS AND JOB COUNTS
+  genvar f;
+  generate
+    for (f = 0; f < CM_NFUNC; f = f + 1) begin : g_func
+      wire take_f = take_s2 && (func_s2 == f);
+      wire commit_f = commit_valid && (commit_func == f);
+      wire done_f = job_done && (job_done_func == f);
+      wire [CM_LEVEL_W-1:0] take_amount = take_f ? {5'd0, grant_s2} : {CM_LEVEL_W{1'b0}};
+      wire [CM_LEVEL_W-1:0] commit_amount = commit_f ? CM_DIGEST_WORDS : {CM_LEVEL_W{1'b0}};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          level_q[f]  <= {CM_LEVEL_W{1'b0}};
+          rd_ptr_q[f] <= {CM_POOL_AW{1'b0}};
+        end else if (zero_clear[f]) begin
+          level_q[f]  <= {CM_LEVEL_W{1'b0}};
+          rd_ptr_q[f] <= {CM_POOL_AW{1'b0}};
+        end else begin
+          level_q[f]  <= level_q[f] - take_amount + commit_amount;
+          rd_ptr_q[f] <= rd_ptr_q[f] + take_amount[CM_POOL_AW-1:0];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          jobs_q[f] <= {JOB_CNT_W{1'b0}};
+        end else if (take_f && !done_f) begin
+          jobs_q[f] <= jobs_q[f] + 1'b1;
+        end else if (done_f && !take_f) begin
+          jobs_q[f] <= jobs_q[f] - 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pool_dma_avail[f] <= 1'b0;
+        end else begin
+          pool_dma_avail[f] <= (level_q[f] >= CM_DMA_GRANT_WORDS) && !hrt_pool_wait[f] &&
+                               !zeroizing[f];
+        end
+      end
+
+      assign level[f*CM_LEVEL_W+:CM_LEVEL_W] = level_q[f];
+      assign pool_hrt_nonempty[f] = (level_q[f] != {CM_LEVEL_W{1'b0}}) && !zeroizing[f];
+      assign drain_busy[f] = (jobs_q[f] != {JOB_CNT_W{1'b0}}) ||
+                             (req_s1 && func_s1 == f) || (req_s2 && func_s2 == f);
+    end
+  endgenerate
+
+endmodule
