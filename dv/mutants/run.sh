@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# Applies each mutant of the given units to a copy of the tree and runs its test.
+# Usage: dv/mutants/run.sh JOBS UNIT...
+set -u
+jobs=$1
+shift
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+waivers=$root/dv/mutants/waivers.txt
+work=$root/build/mutants
+rm -rf "$work"
+mkdir -p "$work"
+
+run_row() {
+  IFS=$'\t' read -r id unit file line class test old new <<<"$1"
+  local dir=$work/$id
+  mkdir -p "$dir"
+  cp -r "$root/rtl" "$root/dv" "$root/include" "$root/tools" "$root/Makefile" "$dir/"
+  rm -rf "$dir/dv/mutants"
+
+  # Apply on the exact line, or report the row as stale
+  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'; then
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split('\n')
+if lines[line - 1] != old:
+    sys.exit(1)
+lines[line - 1] = new
+open(path, 'w').write('\n'.join(lines))
+PY
+    echo "STALE    $id $unit $file:$line (line changed; row leaves the table)"
+    return
+  fi
+
+  if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module "cm_$unit" \
+    -F "$dir/rtl/$unit.f" >"$dir/build.log" 2>&1; then
+    echo "NOBUILD  $id $unit $file:$line (does not build; row leaves the table)"
+    return
+  fi
+
+  local rc=0
+  for t in ${test//+/ }; do
+    timeout 900 make -C "$dir" --no-print-directory "test-$t" >>"$dir/test.log" 2>&1 || { rc=$?; break; }
+  done
+  if [ "$rc" -eq 0 ]; then
+    if grep -q "^$id\b" "$waivers" 2>/dev/null; then
+      echo "WAIVED   $id $unit $file:$line ($test)"
+    else
+      echo "SURVIVED $id $unit $file:$line ($test)"
+    fi
+  else
+    if [ "$rc" -eq 124 ]; then
+      echo "TIMEOUT  $id $unit $file:$line ($test; a wall-clock time-out is no kill)"
+    else
+      echo "KILLED   $id $unit $file:$line ($test)"
+    fi
+  fi
+}
+export -f run_row
+export work root waivers
+
+units_re="^($(IFS='|'; echo "$*"))$"
+rows=$(grep -v '^#' "$table" | awk -F'\t' -v re="$units_re" '$2 ~ re')
+[ -n "$rows" ] || { echo "no mutant rows for: $*"; exit 1; }
+results=$(while IFS= read -r row; do printf '%s\0' "$row"; done <<<"$rows" |
+  xargs -0 -P "$jobs" -I{} bash -c 'run_row "$1"' _ {})
+sort -k2 <<<"$results"
+killed=$(grep -c '^KILLED' <<<"$results")
+waived=$(grep -c '^WAIVED' <<<"$results")
+bad=$(grep -cvE '^(KILLED|WAIVED)' <<<"$results")
+echo "mutants: $killed killed, $waived waived, $bad not killed"
+[ "$bad" -eq 0 ]
