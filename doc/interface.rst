@@ -532,12 +532,12 @@ PF global registers
      - RW
      - 2
      - 3:0 held-read limit (1 to 8)
-   * - 0x4880
+   * - 0x4900
      - HRT_BUSY
      - RO
      - 0
      - busy completions, all functions
-   * - 0x4884
+   * - 0x4904
      - HRT_EXPIRED
      - RO
      - 0

@@ -83,8 +83,8 @@
 
 /* PF global: held reads */
 #define CM_HRT_CFG(f)       (0x4800u + 4u * (f)) /* [3:0] limit, 1 to 8 */
-#define CM_HRT_BUSY         0x4880u
-#define CM_HRT_EXPIRED      0x4884u
+#define CM_HRT_BUSY         0x4900u
+#define CM_HRT_EXPIRED      0x4904u
 
 /* PF global: translation cache */
 #define CM_ATC_TIMEOUT      0x4A00u

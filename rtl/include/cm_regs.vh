@@ -66,8 +66,8 @@ localparam CM_POOL_CFG = 16'h4700;  // + 4 per function
 
 // PF GLOBAL: HELD-READ TRACKER
 localparam CM_HRT_CFG = 16'h4800;  // + 4 per function
-localparam CM_HRT_BUSY = 16'h4880;
-localparam CM_HRT_EXPIRED = 16'h4884;
+localparam CM_HRT_BUSY = 16'h4900;
+localparam CM_HRT_EXPIRED = 16'h4904;
 
 // PF GLOBAL: TRANSLATION CACHE
 localparam CM_ATC_TIMEOUT = 16'h4A00;
