@@ -1,0 +1,356 @@
+// Held-read tracker: answers entropy-window reads from the pools, holding them while pools are empty.
+module cm_hrt (
+    input wire clk,
+    input wire rst_n,
+
+    // RX decode
+    input  wire        rxd_hrt_valid,
+    output wire        hrt_rxd_ready,
+    input  wire [ 5:0] rxd_hrt_func,
+    input  wire [15:0] rxd_hrt_rid,
+    input  wire [ 9:0] rxd_hrt_tag,
+    input  wire [ 2:0] rxd_hrt_tc,
+    input  wire [ 2:0] rxd_hrt_attr,
+    input  wire [ 4:0] rxd_hrt_len,
+    input  wire [ 6:0] rxd_hrt_la,
+    input  wire [11:0] rxd_hrt_bc,
+    input  wire [11:0] rxd_hrt_arrival,
+    input  wire [11:0] rxd_time,
+
+    // pool manager
+    output wire        hrt_pool_req_valid,
+    input  wire        pool_hrt_req_ready,
+    output wire [ 5:0] hrt_pool_req_func,
+    output wire [ 3:0] hrt_pool_req_words,
+    input  wire        pool_hrt_gnt_valid,
+    input  wire [ 3:0] pool_hrt_gnt_words,
+    input  wire        pool_hrt_word_valid,
+    input  wire [31:0] pool_hrt_word_data,
+    input  wire        pool_hrt_word_bad,
+    input  wire [32:0] pool_hrt_nonempty,
+    output wire [32:0] hrt_pool_wait,
+    output reg         hrt_pool_act_valid,
+    output reg  [ 5:0] hrt_pool_act_func,
+
+    // TX arbiter
+    output wire         hrt_txa_valid,
+    input  wire         txa_hrt_ready,
+    output wire         hrt_txa_sop,
+    output wire         hrt_txa_eop,
+    output wire [127:0] hrt_txa_data,
+
+    // health
+    input wire [7:0] sfe_src_state,
+    input wire       cnd_kat_ok,
+
+    // function control
+    input  wire [32:0] ctl_flr_busy,
+    output reg  [32:0] hrt_flr_done,
+
+    // register bus
+    input  wire        rb_valid,
+    input  wire        rb_write,
+    input  wire [ 5:0] rb_func,
+    input  wire [15:0] rb_addr,
+    input  wire [31:0] rb_wdata,
+    input  wire [ 3:0] rb_be,
+    output wire        hrt_rb_hit,
+    output wire [31:0] hrt_rb_rdata
+);
+
+  // The shared include files hold more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // FIFO fill counts are left open on purpose.
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam NF = CM_NFUNC;
+  localparam LW = CM_HRT_LIMIT_W;
+  localparam META_W = 56;  // rid, tag, tc, attr, la, bc, len
+  localparam ARR_W = CM_FUNC_W + CM_TIME_W + META_W;
+  localparam JOB_W = CM_FUNC_W + META_W + 4;
+  localparam INSIDE_W = 6;
+  localparam PEND_W = 4;
+
+  integer f;
+
+  // REGISTERED INPUTS
+  reg [NF-1:0] nonempty_q;
+  reg [NF-1:0] flr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonempty_q <= {NF{1'b0}};
+      flr_q      <= {NF{1'b0}};
+    end else begin
+      nonempty_q <= pool_hrt_nonempty;
+      flr_q      <= ctl_flr_busy;
+    end
+  end
+
+  // ARRIVAL QUEUE
+  wire             arr_full;
+  wire             arr_empty;
+  wire [ARR_W-1:0] arr;
+  wire             arr_go;
+
+  assign hrt_rxd_ready = ~arr_full;
+
+  wire rxd_fire = rxd_hrt_valid & ~arr_full;
+
+  cm_fifo #(
+      .WIDTH(ARR_W),
+      .DEPTH(4),
+      .AW   (2)
+  ) u_arr_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(rxd_fire),
+      .push_data({
+        rxd_hrt_func,
+        rxd_hrt_arrival,
+        rxd_hrt_rid,
+        rxd_hrt_tag,
+        rxd_hrt_tc,
+        rxd_hrt_attr,
+        rxd_hrt_la,
+        rxd_hrt_bc,
+        rxd_hrt_len
+      }),
+      .pop(arr_go),
+      .pop_data(arr),
+      .full(arr_full),
+      .empty(arr_empty),
+      .count()
+  );
+
+  wire [CM_FUNC_W-1:0] arr_func = arr[ARR_W-1-:CM_FUNC_W];
+  wire [CM_TIME_W-1:0] arr_arrival = arr[META_W+:CM_TIME_W];
+  wire [META_W-1:0] arr_meta = arr[META_W-1:0];
+  wire [CM_RD_LEN_W-1:0] arr_len = arr_meta[CM_RD_LEN_W-1:0];
+
+  // PER-FUNCTION STATE
+  reg [LW-1:0] held_q[0:NF-1];  // entries waiting
+  reg [INSIDE_W-1:0] inside_q[0:NF-1];  // reads taken, completion not yet sent
+  reg [PEND_W-1:0] pending_q[0:NF-1];  // pool requests queued, grant not yet taken
+  reg [NF-1:0] settle1_q;
+  reg [NF-1:0] settle2_q;
+  wire [NF*LW-1:0] limit_flat;
+  reg [NF*LW-1:0] held_flat;
+  reg [NF-1:0] wake_ok;
+
+  // A woken entry must not see the nonempty flag of a pool that its neighbor's
+  // grant has just drained, so wakes of a function wait until its grants are
+  // taken and for two cycles after, to cover the lag of the pool's flag.
+  always @(*) begin
+    for (f = 0; f < NF; f = f + 1) begin
+      held_flat[f*LW+:LW] = held_q[f];
+      wake_ok[f] = nonempty_q[f] & ~flr_q[f] & (pending_q[f] == {PEND_W{1'b0}}) &
+          ~settle1_q[f] & ~settle2_q[f];
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NF; g = g + 1) begin : g_wait
+      assign hrt_pool_wait[g] = (held_q[g] != {LW{1'b0}});
+    end
+  endgenerate
+
+  // ENTRIES
+  wire              free_any;
+  wire              pick_ready;
+  wire              pick_valid;
+  wire [       5:0] pick_func;
+  wire [META_W-1:0] pick_meta;
+  wire              pick_expired;
+  wire              pick_reset;
+  wire              alloc_valid;
+
+  cm_hrt_entries #(
+      .META_W(META_W)
+  ) u_entries (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rxd_time     (rxd_time),
+      .flr_q        (flr_q),
+      .wake_ok      (wake_ok),
+      .alloc_valid  (alloc_valid),
+      .alloc_func   (arr_func),
+      .alloc_arrival(arr_arrival),
+      .alloc_meta   (arr_meta),
+      .free_any     (free_any),
+      .pick_ready   (pick_ready),
+      .pick_valid   (pick_valid),
+      .pick_func    (pick_func),
+      .pick_meta    (pick_meta),
+      .pick_expired (pick_expired),
+      .pick_reset   (pick_reset)
+  );
+
+  // ARRIVAL DECISION
+  wire arr_valid = ~arr_empty;
+  wire arr_multi = (arr_len != {{(CM_RD_LEN_W - 1) {1'b0}}, 1'b1});
+  wire arr_nonempty = nonempty_q[arr_func];
+  wire arr_flr = flr_q[arr_func];
+  wire arr_room = free_any & (held_q[arr_func] < limit_flat[arr_func*LW+:LW]);
+  wire arr_hold = arr_multi & ~arr_nonempty & ~arr_flr & arr_room;
+  wire arr_busy = arr_multi & ~arr_nonempty & ~arr_flr & ~arr_room;
+  wire arr_reset = arr_multi & ~arr_nonempty & arr_flr;
+
+  // JOBS
+  // An entry pick takes the job slot ahead of a new arrival; an arrival that
+  // goes into an entry needs no slot.
+  wire job_full;
+  wire job_empty;
+  wire [JOB_W-1:0] job;
+  wire job_pop;
+
+  assign pick_ready = ~job_full;
+
+  wire pick_fire = pick_valid & ~job_full;
+  wire arr_job_fire = arr_valid & ~arr_hold & ~job_full & ~pick_valid;
+
+  assign alloc_valid = arr_valid & arr_hold;
+  assign arr_go = alloc_valid | arr_job_fire;
+
+  wire pick_want = ~pick_reset & nonempty_q[pick_func];
+  wire arr_want = arr_multi & arr_nonempty;
+
+  wire job_push = pick_fire | arr_job_fire;
+  wire [JOB_W-1:0] job_push_data = pick_fire ?
+      {pick_func, pick_meta, pick_want, 1'b0, pick_expired, pick_reset} :
+      {arr_func, arr_meta, arr_want, arr_busy, 1'b0, arr_reset};
+  wire [CM_FUNC_W-1:0] job_push_func = pick_fire ? pick_func : arr_func;
+  wire job_push_want = pick_fire ? pick_want : arr_want;
+
+  cm_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(2),
+      .AW   (1)
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (job_push),
+      .push_data(job_push_data),
+      .pop      (job_pop),
+      .pop_data (job),
+      .full     (job_full),
+      .empty    (job_empty),
+      .count    ()
+  );
+
+  wire [CM_FUNC_W-1:0] job_func = job[JOB_W-1-:CM_FUNC_W];
+  wire [   META_W-1:0] job_meta = job[4+:META_W];
+
+  // COMPLETIONS
+  wire                 grant_pop_valid;
+  wire [          5:0] grant_pop_func;
+  wire                 done_valid;
+  wire [          5:0] done_func;
+  wire                 done_busy;
+  wire                 done_expired;
+
+  cm_hrt_cpl u_cpl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .job_valid          (~job_empty),
+      .job_ready          (job_pop),
+      .job_func           (job_func),
+      .job_rid            (job_meta[55:40]),
+      .job_tag            (job_meta[39:30]),
+      .job_tc             (job_meta[29:27]),
+      .job_attr           (job_meta[26:24]),
+      .job_la             (job_meta[23:17]),
+      .job_bc             (job_meta[16:5]),
+      .job_len            (job_meta[4:0]),
+      .job_want           (job[3]),
+      .job_busy           (job[2]),
+      .job_expired        (job[1]),
+      .job_reset          (job[0]),
+      .hrt_pool_req_valid (hrt_pool_req_valid),
+      .pool_hrt_req_ready (pool_hrt_req_ready),
+      .hrt_pool_req_func  (hrt_pool_req_func),
+      .hrt_pool_req_words (hrt_pool_req_words),
+      .pool_hrt_gnt_valid (pool_hrt_gnt_valid),
+      .pool_hrt_gnt_words (pool_hrt_gnt_words),
+      .pool_hrt_word_valid(pool_hrt_word_valid),
+      .pool_hrt_word_data (pool_hrt_word_data),
+      .pool_hrt_word_bad  (pool_hrt_word_bad),
+      .sfe_src_state      (sfe_src_state),
+      .cnd_kat_ok         (cnd_kat_ok),
+      .grant_pop_valid    (grant_pop_valid),
+      .grant_pop_func     (grant_pop_func),
+      .done_valid         (done_valid),
+      .done_func          (done_func),
+      .done_busy          (done_busy),
+      .done_expired       (done_expired),
+      .hrt_txa_valid      (hrt_txa_valid),
+      .txa_hrt_ready      (txa_hrt_ready),
+      .hrt_txa_sop        (hrt_txa_sop),
+      .hrt_txa_eop        (hrt_txa_eop),
+      .hrt_txa_data       (hrt_txa_data)
+  );
+
+  // COUNTS
+  wire [NF-1:0] one = {{(NF - 1) {1'b0}}, 1'b1};
+  wire [NF-1:0] alloc_dec = alloc_valid ? one << arr_func : {NF{1'b0}};
+  wire [NF-1:0] pick_dec = pick_fire ? one << pick_func : {NF{1'b0}};
+  wire [NF-1:0] rxd_dec = rxd_fire ? one << rxd_hrt_func : {NF{1'b0}};
+  wire [NF-1:0] done_dec = done_valid ? one << done_func : {NF{1'b0}};
+  wire [NF-1:0] want_dec = (job_push && job_push_want) ? one << job_push_func : {NF{1'b0}};
+  wire [NF-1:0] grant_dec = grant_pop_valid ? one << grant_pop_func : {NF{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (f = 0; f < NF; f = f + 1) begin
+        held_q[f]    <= {LW{1'b0}};
+        inside_q[f]  <= {INSIDE_W{1'b0}};
+        pending_q[f] <= {PEND_W{1'b0}};
+      end
+      settle1_q          <= {NF{1'b0}};
+      settle2_q          <= {NF{1'b0}};
+      hrt_flr_done       <= {NF{1'b0}};
+      hrt_pool_act_valid <= 1'b0;
+      hrt_pool_act_func  <= 6'd0;
+    end else begin
+      for (f = 0; f < NF; f = f + 1) begin
+        held_q[f] <= held_q[f] + {{(LW - 1) {1'b0}}, alloc_dec[f]} -
+            {{(LW - 1) {1'b0}}, pick_dec[f]};
+        inside_q[f] <= inside_q[f] + {{(INSIDE_W - 1) {1'b0}}, rxd_dec[f]} -
+            {{(INSIDE_W - 1) {1'b0}}, done_dec[f]};
+        pending_q[f] <= pending_q[f] + {{(PEND_W - 1) {1'b0}}, want_dec[f]} -
+            {{(PEND_W - 1) {1'b0}}, grant_dec[f]};
+        hrt_flr_done[f] <= (inside_q[f] == {INSIDE_W{1'b0}});
+      end
+      settle1_q          <= grant_dec;
+      settle2_q          <= settle1_q;
+      hrt_pool_act_valid <= arr_go & arr_multi;
+      hrt_pool_act_func  <= arr_func;
+    end
+  end
+
+  // REGISTERS
+  cm_hrt_regs u_regs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rb_valid    (rb_valid),
+      .rb_write    (rb_write),
+      .rb_func     (rb_func),
+      .rb_addr     (rb_addr),
+      .rb_wdata    (rb_wdata),
+      .rb_be       (rb_be),
+      .hrt_rb_hit  (hrt_rb_hit),
+      .hrt_rb_rdata(hrt_rb_rdata),
+      .flr_q       (flr_q),
+      .held_flat   (held_flat),
+      .done_valid  (done_valid),
+      .done_func   (done_func),
+      .done_busy   (done_busy),
+      .done_expired(done_expired),
+      .limit_flat  (limit_flat)
+  );
+
+endmodule

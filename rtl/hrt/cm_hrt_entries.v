@@ -1,0 +1,154 @@
+// Held-read entries with per-function arrival order, deadlines and the completion pick.
+module cm_hrt_entries #(
+    parameter META_W = 56
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [11:0] rxd_time,
+    input wire [32:0] flr_q,  // function in FLR, registered
+    input wire [32:0] wake_ok,  // pool not empty and no fetch of the function in flight
+
+    // allocation
+    input  wire              alloc_valid,
+    input  wire [       5:0] alloc_func,
+    input  wire [      11:0] alloc_arrival,
+    input  wire [META_W-1:0] alloc_meta,
+    output wire              free_any,
+
+    // pick
+    input  wire              pick_ready,
+    output wire              pick_valid,
+    output wire [       5:0] pick_func,
+    output wire [META_W-1:0] pick_meta,
+    output wire              pick_expired,
+    output wire              pick_reset
+);
+
+  // The shared include files hold more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = CM_HRT_ENTRIES;
+  localparam [CM_TIME_W-1:0] DEADLINE = CM_HRT_DEADLINE;
+
+  // ENTRY STATE
+  reg [N-1:0] valid_q;
+  reg [N-1:0] expired_q;
+  reg [N-1:0] flr_cand_q;
+  reg [CM_FUNC_W-1:0] func_q[0:N-1];
+  reg [CM_TIME_W-1:0] arrival_q[0:N-1];
+  reg [META_W-1:0] meta_q[0:N-1];
+  reg [N-1:0] ahead_q[0:N-1];  // bit j: entry j is an older entry of the same function
+
+  // FREE ENTRY
+  wire [N-1:0] free_vec = ~valid_q;
+  wire [N-1:0] alloc_onehot = free_vec & ~(free_vec - 1'b1);
+
+  assign free_any = |free_vec;
+
+  // CANDIDATES
+  reg [N-1:0] head;
+  reg [N-1:0] wake_cand;
+  reg [N-1:0] same_func;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      head[i]      = ~|ahead_q[i];
+      wake_cand[i] = valid_q[i] & head[i] & wake_ok[func_q[i]];
+      same_func[i] = valid_q[i] & (func_q[i] == alloc_func);
+    end
+  end
+
+  wire [        N-1:0] exp_cand = valid_q & expired_q;
+  wire [        N-1:0] flr_cand = valid_q & flr_cand_q;
+
+  // PICK
+  // Expired entries first, then entries of functions in FLR, then woken entries.
+  wire [        N-1:0] class_vec = (|exp_cand) ? exp_cand : (|flr_cand) ? flr_cand : wake_cand;
+  wire [        N-1:0] pick_vec = class_vec & ~(class_vec - 1'b1);
+  wire                 pick_fire = pick_ready & (|class_vec);
+
+  reg  [CM_FUNC_W-1:0] pick_func_mux;
+  reg  [   META_W-1:0] pick_meta_mux;
+
+  always @(*) begin
+    pick_func_mux = {CM_FUNC_W{1'b0}};
+    pick_meta_mux = {META_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      pick_func_mux = pick_func_mux | ({CM_FUNC_W{pick_vec[i]}} & func_q[i]);
+      pick_meta_mux = pick_meta_mux | ({META_W{pick_vec[i]}} & meta_q[i]);
+    end
+  end
+
+  assign pick_valid   = |class_vec;
+  assign pick_func    = pick_func_mux;
+  assign pick_meta    = pick_meta_mux;
+  assign pick_expired = |(pick_vec & expired_q);
+  assign pick_reset   = flr_q[pick_func_mux];
+
+  wire [N-1:0] freed = pick_fire ? pick_vec : {N{1'b0}};
+  wire [N-1:0] taken = alloc_valid ? alloc_onehot : {N{1'b0}};
+
+  // DEADLINE
+  reg [N-1:0] late;
+  reg [CM_TIME_W-1:0] age;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      age     = rxd_time - arrival_q[i];
+      late[i] = (age >= DEADLINE);
+    end
+  end
+
+  // CONTROL FLOPS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q    <= {N{1'b0}};
+      expired_q  <= {N{1'b0}};
+      flr_cand_q <= {N{1'b0}};
+      for (i = 0; i < N; i = i + 1) begin
+        ahead_q[i] <= {N{1'b0}};
+      end
+    end else begin
+      valid_q   <= (valid_q & ~freed) | taken;
+      expired_q <= (expired_q | late) & valid_q & ~freed & ~taken;
+      for (i = 0; i < N; i = i + 1) begin
+        flr_cand_q[i] <= valid_q[i] & flr_q[func_q[i]];
+        if (taken[i]) begin
+          ahead_q[i] <= same_func & ~freed;
+        end else begin
+          ahead_q[i] <= ahead_q[i] & ~freed;
+        end
+      end
+    end
+  end
+
+  // ENTRY FIELDS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < N; i = i + 1) begin
+        func_q[i] <= {CM_FUNC_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < N; i = i + 1) begin
+        if (taken[i]) begin
+          func_q[i] <= alloc_func;
+        end
+      end
+    end
+  end
+
+  // Payload fields carry no reset; valid_q guards every read of them.
+  always @(posedge clk) begin
+    for (i = 0; i < N; i = i + 1) begin
+      if (taken[i]) begin
+        arrival_q[i] <= alloc_arrival;
+        meta_q[i]    <= alloc_meta;
+      end
+    end
+  end
+
+endmodule
