@@ -11,6 +11,17 @@ work=$root/build/mutants
 rm -rf "$work"
 mkdir -p "$work"
 
+# Replace line LINE of FILE, which must read OLD, by NEW
+apply_py='
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if lines[line - 1] != old:
+    sys.exit(1)
+lines[line - 1] = new
+open(path, "w").write("\n".join(lines))
+'
+
 run_row() {
   IFS=$'\t' read -r id unit file line class test old new <<<"$1"
   local dir=$work/$id
@@ -19,21 +30,13 @@ run_row() {
   rm -rf "$dir/dv/mutants"
 
   # Apply on the exact line, or report the row as stale
-  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'; then
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split('\n')
-if lines[line - 1] != old:
-    sys.exit(1)
-lines[line - 1] = new
-open(path, 'w').write('\n'.join(lines))
-PY
+  if ! python3 -c "$apply_py" "$dir/$file" "$line" "$old" "$new"; then
     echo "STALE    $id $unit $file:$line (line changed; row leaves the table)"
     return
   fi
 
   if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module "cm_$unit" \
-    -F "$dir/rtl/$unit.f" >"$dir/build.log" 2>&1; then
+    -F "$dir/rtl/$unit.f" "$dir"/rtl/sim/*.v >"$dir/build.log" 2>&1; then
     echo "NOBUILD  $id $unit $file:$line (does not build; row leaves the table)"
     return
   fi
@@ -57,7 +60,7 @@ PY
   fi
 }
 export -f run_row
-export work root waivers
+export work root waivers apply_py
 
 units_re="^($(IFS='|'; echo "$*"))$"
 rows=$(grep -v '^#' "$table" | awk -F'\t' -v re="$units_re" '$2 ~ re')
