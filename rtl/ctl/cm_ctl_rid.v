@@ -1,0 +1,67 @@
+// Requester ID table, rebuilt by a running sum over the VFs after any change.
+module cm_ctl_rid (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [ 15:0] pf_rid,
+    input  wire [ 15:0] first_vf_offset,
+    input  wire [ 15:0] vf_stride,
+    output wire [527:0] ctl_rid
+);
+
+  localparam NVF = 32;
+  localparam IDX_W = 6;
+
+  // SNAPSHOT AND SWEEP
+  reg [15:0] rid_pf_q;
+  reg [15:0] rid_offset_q;
+  reg [15:0] rid_stride_q;
+  reg [IDX_W-1:0] rid_idx_q;
+  reg [15:0] rid_sum_q;
+
+  wire rid_change = (pf_rid != rid_pf_q) || (first_vf_offset != rid_offset_q)
+      || (vf_stride != rid_stride_q);
+  wire rid_wrap = rid_idx_q == NVF[IDX_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rid_pf_q     <= 16'b0;
+      rid_offset_q <= 16'b0;
+      rid_stride_q <= 16'b0;
+      rid_idx_q    <= 6'd1;
+      rid_sum_q    <= 16'b0;
+    end else if (rid_change) begin
+      rid_pf_q     <= pf_rid;
+      rid_offset_q <= first_vf_offset;
+      rid_stride_q <= vf_stride;
+      rid_idx_q    <= 6'd1;
+      rid_sum_q    <= pf_rid + first_vf_offset;
+    end else if (rid_wrap) begin
+      rid_idx_q <= 6'd1;
+      rid_sum_q <= rid_pf_q + rid_offset_q;
+    end else begin
+      rid_idx_q <= rid_idx_q + 1'b1;
+      rid_sum_q <= rid_sum_q + rid_stride_q;
+    end
+  end
+
+  // TABLE
+  reg [15:0] rid_vf_q[1:NVF];
+
+  genvar f;
+  generate
+    for (f = 1; f <= NVF; f = f + 1) begin : g_vf
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rid_vf_q[f] <= 16'b0;
+        end else if (!rid_change && (rid_idx_q == f)) begin
+          rid_vf_q[f] <= rid_sum_q;
+        end
+      end
+
+      assign ctl_rid[16*f+:16] = rid_vf_q[f];
+    end
+  endgenerate
+
+  assign ctl_rid[15:0] = rid_pf_q;
+
+endmodule
