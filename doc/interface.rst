@@ -214,8 +214,9 @@ records did not fit in the queue. Internal errors have neither flag.
 The queue holds 4 records. When it is full, an error sets a pending bit for
 its function and type, and its header is dropped. When space frees, one
 overflow record is sent for each pending bit, lowest function first and then
-lowest type, after the records already queued. The controller maps types to
-AER status and severity.
+lowest type, after the records already queued. While the queue has room,
+overflow records enter it ahead of new errors, one per cycle. The controller
+maps types to AER status and severity.
 
 Noise sources
 -------------
@@ -249,6 +250,7 @@ TLPs taken
      - ATS invalidate request, passed to the translation cache
 
 Every other Fmt/Type is unsupported. A TLP prefix (Fmt 100) is malformed.
+A translation completion of more than 32 DW is malformed.
 
 TLPs made
 ---------
@@ -613,7 +615,15 @@ its payload.
 Health tests run on every valid sample: the repetition-count test and the
 adaptive-proportion test with a window of 1,024 samples, with cutoffs for a
 min-entropy of 0.5 bit per sample and a false-alarm rate of 2^-30. The
-cutoffs are listed in the generated health-test include file.
+cutoffs are listed in the generated health-test include file: a run of 61
+identical samples fails the repetition-count test, and 810 samples equal to
+the first sample of a 1,024-sample window fail the adaptive-proportion test.
+Each run and each window fails at most once. SRC_FAILS counts failures in
+every state.
+
+Windows and adaptive-proportion windows start at multiples of 1,024 valid
+samples counted from reset or PF recover. After requalification a source
+waits for the next such boundary before its next window.
 
 .. list-table::
    :header-rows: 1
@@ -642,12 +652,19 @@ cutoffs are listed in the generated health-test include file.
 A failing sample quarantines its window within 64 cycles, and no byte of a
 quarantined window reaches any function. A window is lost without a digest
 when its source leaves HEALTHY, when both block buffers of its source are
-still held as it needs one, or when it is quarantined. Each case is counted
-in the source's registers.
+still held as one of its blocks starts, or when it is quarantined. A
+quarantined window is counted in SRC_QUARS and a window without a buffer or
+tag slot in SRC_DROPS. A partial window discarded by PF recover before any
+of it was handed over is not counted.
 
 No digest leaves the conditioner before its known-answer test passes. The
 test runs after reset and on CND_CTRL. A failure stops delivery until a rerun
 passes and is reported once as an uncorrectable internal error of the PF.
+A rerun first lets windows already in a context finish and deliver, and
+CND_STATUS reads test running while it drains. KAT_PASS and KAT_FAIL keep
+the last result until the next test starts. A KAT_RUN write while a test
+runs is ignored. CND_DIGESTS and CND_QDROPS count one cycle after their
+event.
 
 Pool manager
 ============
@@ -664,15 +681,22 @@ chosen by weighted deficit round robin.
 - The quantum is weight x 4 bytes. A block costs 32 bytes of deficit, and an
   eligible function whose deficit covers a block is granted one. When none
   does, every eligible function earns its quantum in one step. A function
-  with an enabled ring is granted digests two at a time and charged for two.
+  with an enabled ring is granted digests two at a time when its deficit
+  covers two blocks (64 bytes), and is charged for two.
 - A function that is not eligible earns nothing and keeps its deficit,
-  capped at one grant. The deficit is cleared by reset, FLR and zeroize.
+  capped at one grant (32 bytes, or 64 with an enabled ring). The deficit is cleared by reset, FLR and zeroize.
   Clearing it whenever a function went idle would starve a guest that reads
   one word at a time with gaps longer than the active time.
 - The level counts committed words only and rises when the eighth word of a
   digest is written.
 - While a function has a held read waiting, ring transfers take nothing from
   its pool.
+- The pick checks activity and caps. The write stage checks FLR and zeroize
+  again and picks another function for the digest when they changed.
+- FN_LEVEL reads 0 while its function is in FLR. The PF's pool registers
+  return to reset values during a PF FLR. POOL_ZERO's busy bit covers
+  zeroizes started by POOL_ZERO. A go with a function above 32 and bit 8
+  clear is ignored.
 
 Zeroize empties a pool and overwrites its 512 words with zero words with
 valid check bits. It first stops grants and refill for the pool, lets grants
@@ -722,7 +746,8 @@ Where requests meet
      - its functions are added; a function already sweeping is not
        restarted
    * - FLR and a held read of the function
-     - the read completes at once, empty, with the reset flag
+     - the read completes at once, empty, with the reset flag; a read
+       already past RX decode when the FLR starts completes the same way
    * - PF recover and a window in the conditioner
      - a window already handed to the conditioner keeps its quarantine flag
        and completes or is dropped as before
@@ -782,8 +807,7 @@ reported once.
      - posted
      - report
    * - malformed: data beats not matching Length, a request crossing a 4 KiB
-       boundary, byte enables breaking the Base Specification rules, a TLP
-       prefix
+       boundary, byte enables breaking the Base Specification rules
      - Cpl UR
      - dropped
      - malformed
@@ -799,14 +823,26 @@ reported once.
      - Cpl UR
      - dropped
      - unsupported request
-   * - unmapped offset
-     - Cpl UR
-     - dropped
-     - unsupported request
    * - access rule broken
      - Cpl CA
      - dropped
      - completer abort
+   * - unmapped offset
+     - Cpl UR
+     - dropped
+     - unsupported request
+
+- The access rule is checked before the offset, because only the register
+  bus tells whether a register offset is mapped.
+- A 2-DW register access with a DW that no unit owns is unmapped. The DW
+  that is owned is still written.
+- A non-posted request that is not a memory read (I/O, configuration,
+  atomics, locked reads) gets a Cpl UR with byte count 4 and lower address 0.
+- A TLP with a prefix cannot be parsed. It is dropped, with no completion,
+  and reported as malformed.
+- Translation completions and invalidate requests with EP set or a length
+  that does not match their data are dropped and reported. An invalidate
+  request to a function that does not exist is an unsupported request.
 
 Unit interfaces
 ===============
@@ -891,7 +927,9 @@ still hands over its block 1 at once so that the context finishes and drops
 it. The conditioner takes block 1 only after its block 0 has finished, takes
 a block 0 only when its source's midstate is free and no other block 0 of
 the source is in a context, and takes the oldest eligible block first. The
-quarantine flag is read when the window's last compression ends.
+quarantine flag is read when the window's last compression ends. The
+release follows the digest's acceptance or drop by two cycles. Blocks that
+fill in the same cycle share a fill stamp.
 
 Conditioner to pool manager
 ---------------------------
@@ -929,11 +967,13 @@ Held-read tracker and pool manager
      - pool and words wanted (0 to 15)
    * - ``pool_hrt_gnt_valid``, ``pool_hrt_gnt_words``
      - 1, 4
-     - one grant per request, in request order: min(wanted, level)
+     - one grant per request, in request order, at least one cycle after
+       it: min(wanted, level); a request of 0 words gets a grant of 0
    * - ``pool_hrt_word_valid``, ``pool_hrt_word_data``, ``pool_hrt_word_bad``
      - 1, 32, 1
-     - granted words in grant order, each once; bad marks a dropped
-       double-error word
+     - granted words in grant order after their grant, each once; bad
+       marks a dropped double-error word. Grants and words are single-cycle
+       pulses with no ready
    * - ``pool_hrt_nonempty``
      - 33
      - pool level above zero and pool not being zeroized
@@ -952,6 +992,7 @@ DMA ring engine and pool manager
 ``pool_dma_word_valid``, ``pool_dma_word_data[31:0]``, ``pool_dma_word_bad``;
 ``pool_dma_avail[32:0]`` (at least 16 words and no held read waiting);
 ``dma_pool_ring_on[32:0]`` (ring enabled with free entries).
+``pool_dma_req_ready`` is low in a cycle with a held-read take request.
 
 TX arbiter ports
 ----------------
@@ -973,9 +1014,10 @@ FLR. ``ctl_flr_busy[32:0]`` marks functions in FLR. Units report FLR
 progress with ``hrt_flr_done[32:0]`` (no entry of f left) and
 ``pool_flr_done[32:0]`` (f's zeroize finished), and errors with
 ``rxd_ctl_err_valid``, ``rxd_ctl_err_func``, ``rxd_ctl_err_type``,
-``rxd_ctl_err_hdr``, ``pool_ctl_ded_valid``, ``pool_ctl_ded_func`` and
-``cnd_ctl_kat_fail``. Function control takes every report in the cycle it
-is offered.
+``rxd_ctl_err_hdr``, ``atc_ctl_err_valid``, ``atc_ctl_err_func``,
+``atc_ctl_err_hdr`` (unexpected completions), ``pool_ctl_ded_valid``,
+``pool_ctl_ded_func`` and ``cnd_ctl_kat_fail``. Function control takes every
+report in the cycle it is offered.
 
 RX decode to translation cache
 ------------------------------
