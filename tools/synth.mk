@@ -1,5 +1,5 @@
 # Unit synthesis (gatesyn): make synth-unit UNIT=cm_cnd
-# The file list is rtl/<unit without cm_>.f and the constraints syn/<unit>.sdc.
+# The file list is rtl/<unit without cm_>.f; every unit uses syn/unit.sdc.
 
 UNIT ?= cm_cnd
 SYNTH_UNIT_DIR = $(BUILD)/synth_$(UNIT)
@@ -9,5 +9,5 @@ SYNTH_UNIT_LIST = $(ROOT)/rtl/$(patsubst cm_%,%,$(UNIT)).f
 
 synth-unit:
 	@rm -rf $(SYNTH_UNIT_DIR) && mkdir -p $(SYNTH_UNIT_DIR)
-	set -o pipefail; cd $(SYNTH_UNIT_DIR) && $(SYNTH) $(ROOT)/tools/synth_unit.tcl $(UNIT) $(SYNTH_UNIT_LIST) $(ROOT)/syn/$(UNIT).sdc $(SYNTH_UNIT_DIR) 2>&1 | tee synth.log
+	set -o pipefail; cd $(SYNTH_UNIT_DIR) && $(SYNTH) $(ROOT)/tools/synth_unit.tcl $(UNIT) $(SYNTH_UNIT_LIST) $(ROOT)/syn/unit.sdc $(SYNTH_UNIT_DIR) 2>&1 | tee synth.log
 	@echo "worst path: $(SYNTH_UNIT_DIR)/worst_path.txt"
