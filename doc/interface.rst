@@ -132,8 +132,10 @@ On TX, once ``tx_sop`` has been presented the beats of that TLP follow with
 ``tx_valid`` high until ``tx_eop``. ``tx_ready`` may stall any beat. The
 controller sends TLPs in the order it accepts them.
 
-On RX, ``rx_ready`` is low during reset. Otherwise it drops only for stalls of
-at most 8 cycles, and never because TX is stalled.
+On RX, ``rx_ready`` is low during reset. After ``rst_n`` is released, the
+block builds its requester-ID table and then raises ``rx_ready`` and
+``rx_np_ok``, within 40 cycles. From then on ``rx_ready`` drops only for
+stalls of at most 8 cycles, and never because TX is stalled.
 
 rx_np_ok
 --------
@@ -773,7 +775,9 @@ Resets
        Reads outstanding at reset get no completion and TLPs not yet sent
        are lost. While reset is asserted and until it is released inside,
        ``rx_ready``, ``rx_np_ok``, ``tx_valid``, ``err_valid`` and
-       ``flr_done`` are low, so no port accepts or offers a transfer.
+       ``flr_done`` are low, so no port accepts or offers a transfer. RX
+       opens once the requester-ID table is built, within 40 cycles of the
+       release.
    * - FLR of function f
      - Requests to f are answered with UR; f's held reads complete with the
        reset flag; its ring stops and its unsent ring writes are dropped; its

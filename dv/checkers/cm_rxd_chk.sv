@@ -4,6 +4,7 @@ module cm_rxd_chk (
     input logic         rst_n,
     input logic         rx_valid,
     input logic         rx_ready,
+    input logic         rxd_run,
     input logic         rx_sop,
     input logic         rx_eop,
     input logic         rx_np_ok,
@@ -31,14 +32,15 @@ module cm_rxd_chk (
       stall_count <= 0;
       in_tlp      <= 1'b0;
     end else begin
-      stall_count <= rx_ready ? 0 : stall_count + 1;
+      stall_count <= (rx_ready || !rxd_run) ? 0 : stall_count + 1;
       if (rx_valid && rx_ready) begin
         in_tlp <= !rx_eop;
       end
     end
   end
 
-  // The first cycle after reset has rx_ready low by design, so one extra cycle is allowed.
+  // RX opens only once the requester-ID table is built after reset, so the
+  // count starts then; the cycle after opening is allowed for as well.
   a_rx_stall :
   assert property (@(posedge clk) disable iff (!rst_n) stall_count <= 9)
   else $error("rx_ready low for more than 8 cycles");
@@ -90,6 +92,7 @@ bind cm_rxd cm_rxd_chk u_cm_rxd_chk (
     .rst_n        (rst_n),
     .rx_valid     (rx_valid),
     .rx_ready     (rx_ready),
+    .rxd_run      (rxd_run),
     .rx_sop       (rx_sop),
     .rx_eop       (rx_eop),
     .rx_np_ok     (rx_np_ok),

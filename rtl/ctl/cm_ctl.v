@@ -23,6 +23,7 @@ module cm_ctl (
 
     // FUNCTION STATE
     output wire [527:0] ctl_rid,
+    output wire         ctl_ready,
     output wire [ 32:0] ctl_func_ok,
     output wire [ 32:0] ctl_flr_busy,
     input  wire [ 32:0] hrt_flr_done,
@@ -68,7 +69,8 @@ module cm_ctl (
       .pf_rid         (pf_rid),
       .first_vf_offset(first_vf_offset),
       .vf_stride      (vf_stride),
-      .ctl_rid        (ctl_rid)
+      .ctl_rid        (ctl_rid),
+      .rid_valid      (ctl_ready)
   );
 
   // FLR

@@ -5,7 +5,8 @@ module cm_ctl_rid (
     input  wire [ 15:0] pf_rid,
     input  wire [ 15:0] first_vf_offset,
     input  wire [ 15:0] vf_stride,
-    output wire [527:0] ctl_rid
+    output wire [527:0] ctl_rid,
+    output reg          rid_valid         // a full sweep since the last change
 );
 
   localparam NVF = 32;
@@ -41,6 +42,16 @@ module cm_ctl_rid (
     end else begin
       rid_idx_q <= rid_idx_q + 1'b1;
       rid_sum_q <= rid_sum_q + rid_stride_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rid_valid <= 1'b0;
+    end else if (rid_change) begin
+      rid_valid <= 1'b0;
+    end else if (rid_wrap) begin
+      rid_valid <= 1'b1;
     end
   end
 

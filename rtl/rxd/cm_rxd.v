@@ -61,6 +61,7 @@ module cm_rxd (
 
     // FUNCTION CONTROL
     input  wire [ 32:0] ctl_func_ok,
+    input  wire         ctl_ready,
     output wire         rxd_ctl_err_valid,
     output wire [  5:0] rxd_ctl_err_func,
     output wire [  2:0] rxd_ctl_err_type,
@@ -84,11 +85,15 @@ module cm_rxd (
   wire         rec_atc_long;
   wire [ 11:0] rec_time;
 
+  wire         rxd_run;
+
   cm_rxd_parse u_parse (
       .clk           (clk),
       .rst_n         (rst_n),
       .rx_valid      (rx_valid),
       .rx_ready      (rx_ready),
+      .ctl_ready     (ctl_ready),
+      .rxd_run       (rxd_run),
       .rx_sop        (rx_sop),
       .rx_eop        (rx_eop),
       .rx_data       (rx_data),
@@ -238,6 +243,7 @@ module cm_rxd (
       .res_status     (res_status),
       .res_data       (res_data),
       .res_time       (res_time),
+      .rxd_run        (rxd_run),
       .rx_np_ok       (rx_np_ok),
       .rxd_hrt_valid  (rxd_hrt_valid),
       .hrt_rxd_ready  (hrt_rxd_ready),

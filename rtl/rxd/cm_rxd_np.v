@@ -11,6 +11,7 @@ module cm_rxd_np (
     input  wire [ 2:0] res_status,
     input  wire [63:0] res_data,
     input  wire [11:0] res_time,
+    input  wire        rxd_run,
     output reg         rx_np_ok,
 
     // HELD-READ TRACKER
@@ -151,7 +152,7 @@ module cm_rxd_np (
       rx_np_ok   <= 1'b0;
     end else begin
       np_total_q <= np_total_next;
-      rx_np_ok   <= np_total_next <= NP_OK_MAX;
+      rx_np_ok   <= rxd_run && (np_total_next <= NP_OK_MAX);
     end
   end
 

@@ -6,6 +6,8 @@ module cm_rxd_parse (
     // RX PORT
     input  wire         rx_valid,
     output wire         rx_ready,
+    input  wire         ctl_ready,
+    output wire         rxd_run,
     input  wire         rx_sop,
     input  wire         rx_eop,
     input  wire [127:0] rx_data,
@@ -47,15 +49,19 @@ module cm_rxd_parse (
   localparam ATC_MAX_BEATS = 9'd8;  // 32 DW of payload
 
   // RUN FLAG
+  // RX opens once function control has built the requester-ID table after
+  // reset, so that the first completion already carries the right ID.
   reg rxd_run_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rxd_run_q <= 1'b0;
-    end else begin
+    end else if (ctl_ready) begin
       rxd_run_q <= 1'b1;
     end
   end
+
+  assign rxd_run = rxd_run_q;
 
   // FREE-RUNNING TIME
   reg [CM_TIME_W-1:0] rxd_time_q;

@@ -75,6 +75,7 @@ module tb_rxd;
   logic [  5:0] rxd_atc_func;
 
   logic [ 32:0] ctl_func_ok;
+  logic         ctl_ready;
   logic         rxd_ctl_err_valid;
   logic [  5:0] rxd_ctl_err_func;
   logic [  2:0] rxd_ctl_err_type;
@@ -154,6 +155,7 @@ module tb_rxd;
       .rxd_atc_data     (rxd_atc_data),
       .rxd_atc_func     (rxd_atc_func),
       .ctl_func_ok      (ctl_func_ok),
+      .ctl_ready        (ctl_ready),
       .rxd_ctl_err_valid(rxd_ctl_err_valid),
       .rxd_ctl_err_func (rxd_ctl_err_func),
       .rxd_ctl_err_type (rxd_ctl_err_type),
@@ -178,6 +180,7 @@ module tb_rxd;
       .err_overflow      (err_overflow),
       .err_hdr           (err_hdr),
       .ctl_rid           (ctl_rid),
+      .ctl_ready         (ctl_ready),
       .ctl_func_ok       (ctl_func_ok),
       .ctl_flr_busy      (ctl_flr_busy),
       .hrt_flr_done      (hrt_flr_done),
