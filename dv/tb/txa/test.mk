@@ -1,0 +1,27 @@
+TXA_FILES := rtl/txa.f dv/tb/txa/tb.f
+
+TESTS += txa_random
+txa_random.files := $(TXA_FILES)
+txa_random.top := tb_txa
+txa_random.args := +TEST=random +CYCLES=30000
+
+TESTS += txa_tight
+txa_tight.files := $(TXA_FILES)
+txa_tight.top := tb_txa
+txa_tight.args := +TEST=tight +CYCLES=20000
+
+TESTS += txa_expired
+txa_expired.files := $(TXA_FILES)
+txa_expired.top := tb_txa
+txa_expired.args := +TEST=expired +CYCLES=20000
+
+TESTS += txa_stream
+txa_stream.files := $(TXA_FILES)
+txa_stream.top := tb_txa
+txa_stream.args := +TEST=stream +CYCLES=5000
+
+TESTS += txa_reset
+txa_reset.files := $(TXA_FILES)
+txa_reset.top := tb_txa
+txa_reset.args := +TEST=reset +CYCLES=20000
+txa_reset.random_init := cm_txa

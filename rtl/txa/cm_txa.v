@@ -1,0 +1,325 @@
+// TX arbiter: builds every TLP header and merges the four producer ports onto TX.
+module cm_txa (
+    input wire clk,
+    input wire rst_n,
+
+    // TX
+    output wire         tx_valid,
+    input  wire         tx_ready,
+    output wire         tx_sop,
+    output wire         tx_eop,
+    output wire [127:0] tx_data,
+
+    // CREDIT LIMITS
+    input wire [ 7:0] cred_ph_limit,
+    input wire [11:0] cred_pd_limit,
+    input wire [ 7:0] cred_nph_limit,
+    input wire [11:0] cred_npd_limit,
+    input wire [ 7:0] cred_cplh_limit,
+    input wire [11:0] cred_cpld_limit,
+    input wire        cred_ph_inf,
+    input wire        cred_pd_inf,
+    input wire        cred_nph_inf,
+    input wire        cred_npd_inf,
+    input wire        cred_cplh_inf,
+    input wire        cred_cpld_inf,
+
+    // REGISTER COMPLETIONS
+    input  wire         rxd_txa_valid,
+    output wire         txa_rxd_ready,
+    input  wire         rxd_txa_sop,
+    input  wire         rxd_txa_eop,
+    input  wire [127:0] rxd_txa_data,
+
+    // ENTROPY COMPLETIONS
+    input  wire         hrt_txa_valid,
+    output wire         txa_hrt_ready,
+    input  wire         hrt_txa_sop,
+    input  wire         hrt_txa_eop,
+    input  wire [127:0] hrt_txa_data,
+
+    // POSTED REQUESTS
+    input  wire         pst_txa_valid,
+    output wire         txa_pst_ready,
+    input  wire         pst_txa_sop,
+    input  wire         pst_txa_eop,
+    input  wire [127:0] pst_txa_data,
+
+    // TRANSLATION REQUESTS
+    input  wire         npr_txa_valid,
+    output wire         txa_npr_ready,
+    input  wire         npr_txa_sop,
+    input  wire         npr_txa_eop,
+    input  wire [127:0] npr_txa_data,
+
+    // FUNCTION CONTROL
+    input  wire [527:0] ctl_rid,
+    output wire [ 32:0] txa_ctl_pending
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include files hold more fields than one module uses.
+  `include "cm_defs.vh"
+  `include "cm_tlp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PORTS = 4;
+  localparam RXD = 0;
+  localparam HRT = 1;
+  localparam PST = 2;
+  localparam NPR = 3;
+
+  localparam KIND_CPL = 0;
+  localparam KIND_PST = 1;
+  localparam KIND_REQ = 2;
+
+  localparam BUF_DEPTH = 8;
+  localparam BUF_AW = 3;
+  localparam SNAP_W = 8;
+  localparam PEND_W = 6;  // TLPs of one function held, at most 39
+  localparam OUT_W = CM_FUNC_W + 2 + CM_BEAT_W;
+
+  // PORT BUSES
+  wire [PORTS-1:0] in_valid = {npr_txa_valid, pst_txa_valid, hrt_txa_valid, rxd_txa_valid};
+  wire [PORTS-1:0] in_sop = {npr_txa_sop, pst_txa_sop, hrt_txa_sop, rxd_txa_sop};
+  wire [PORTS-1:0] in_eop = {npr_txa_eop, pst_txa_eop, hrt_txa_eop, rxd_txa_eop};
+  wire [PORTS*CM_BEAT_W-1:0] in_data = {npr_txa_data, pst_txa_data, hrt_txa_data, rxd_txa_data};
+  wire [PORTS-1:0] in_ready;
+
+  assign {txa_npr_ready, txa_pst_ready, txa_hrt_ready, txa_rxd_ready} = in_ready;
+
+  wire [ PORTS-1:0] in_first = in_valid & in_ready & in_sop;
+
+  // POSTED COUNTS
+  // A register completion keeps the number of posted TLPs taken up to its
+  // own first beat and waits until as many have been granted.
+  reg  [SNAP_W-1:0] posted_in_q;
+  reg  [SNAP_W-1:0] posted_out_q;
+  wire [SNAP_W-1:0] posted_in_now = posted_in_q + {{(SNAP_W - 1) {1'b0}}, in_first[PST]};
+
+  wire              grant;
+  wire [       1:0] grant_port;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_in_q  <= {SNAP_W{1'b0}};
+      posted_out_q <= {SNAP_W{1'b0}};
+    end else begin
+      posted_in_q <= posted_in_now;
+      if (grant && grant_port == PST) begin
+        posted_out_q <= posted_out_q + 1'b1;
+      end
+    end
+  end
+
+  // PORTS
+  wire [          PORTS-1:0] head_valid;
+  wire [PORTS*CM_FUNC_W-1:0] head_func;
+  wire [        PORTS*9-1:0] head_need;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the register completions wait on the posted count.
+  wire [   PORTS*SNAP_W-1:0] head_snap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [          PORTS-1:0] any_expired;
+  wire [          PORTS-1:0] head_take;
+  wire [          PORTS-1:0] beat_valid;
+  wire [          PORTS-1:0] beat_sop;
+  wire [          PORTS-1:0] beat_eop;
+  wire [PORTS*CM_BEAT_W-1:0] beat_data;
+  wire [          PORTS-1:0] beat_take;
+
+  genvar p;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_port
+      cm_txa_port #(
+          .KIND (p == PST ? KIND_PST : (p == NPR ? KIND_REQ : KIND_CPL)),
+          .DEPTH(BUF_DEPTH),
+          .AW   (BUF_AW)
+      ) u_port (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(in_valid[p]),
+          .in_ready(in_ready[p]),
+          .in_sop(in_sop[p]),
+          .in_eop(in_eop[p]),
+          .in_data(in_data[p*CM_BEAT_W+:CM_BEAT_W]),
+          .in_snap(p == RXD ? posted_in_now : {SNAP_W{1'b0}}),
+          .ctl_rid(ctl_rid),
+          .head_valid(head_valid[p]),
+          .head_func(head_func[p*CM_FUNC_W+:CM_FUNC_W]),
+          .head_need(head_need[p*9+:9]),
+          .head_snap(head_snap[p*SNAP_W+:SNAP_W]),
+          .any_expired(any_expired[p]),
+          .head_take(head_take[p]),
+          .beat_valid(beat_valid[p]),
+          .beat_sop(beat_sop[p]),
+          .beat_eop(beat_eop[p]),
+          .beat_data(beat_data[p*CM_BEAT_W+:CM_BEAT_W]),
+          .beat_take(beat_take[p])
+      );
+
+      assign head_take[p] = grant && (grant_port == p);
+    end
+  endgenerate
+
+  // CREDITS
+  wire [PORTS-1:0] cred_ok;
+  wire [      8:0] grant_need = head_need[grant_port*9+:9];
+
+  cm_txa_cred #(
+      .CANDIDATES(2)
+  ) u_cred_cpl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hdr_limit(cred_cplh_limit),
+      .data_limit(cred_cpld_limit),
+      .hdr_inf(cred_cplh_inf),
+      .data_inf(cred_cpld_inf),
+      .need(head_need[HRT*9+8:RXD*9]),
+      .ok(cred_ok[HRT:RXD]),
+      .take(head_take[RXD] || head_take[HRT]),
+      .take_need(grant_need)
+  );
+
+  cm_txa_cred #(
+      .CANDIDATES(1)
+  ) u_cred_p (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hdr_limit(cred_ph_limit),
+      .data_limit(cred_pd_limit),
+      .hdr_inf(cred_ph_inf),
+      .data_inf(cred_pd_inf),
+      .need(head_need[PST*9+:9]),
+      .ok(cred_ok[PST]),
+      .take(head_take[PST]),
+      .take_need(grant_need)
+  );
+
+  cm_txa_cred #(
+      .CANDIDATES(1)
+  ) u_cred_np (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hdr_limit(cred_nph_limit),
+      .data_limit(cred_npd_limit),
+      .hdr_inf(cred_nph_inf),
+      .data_inf(cred_npd_inf),
+      .need(head_need[NPR*9+:9]),
+      .ok(cred_ok[NPR]),
+      .take(head_take[NPR]),
+      .take_need(grant_need)
+  );
+
+  // ORDER
+  wire [   SNAP_W-1:0] posted_ahead = head_snap[RXD*SNAP_W+:SNAP_W] - posted_out_q;
+  wire                 posted_done = posted_ahead[SNAP_W-1] || (posted_ahead == {SNAP_W{1'b0}});
+
+  wire [    PORTS-1:0] ready = head_valid & cred_ok & {3'b111, posted_done};
+
+  // ARBITER
+  reg                  cur_active_q;
+  reg  [          1:0] cur_port_q;
+  reg  [CM_FUNC_W-1:0] cur_func_q;
+  wire                 out_full;
+  wire                 cur_beat_valid = beat_valid[cur_port_q];
+  wire                 cur_beat_eop = beat_eop[cur_port_q];
+  wire                 stream = cur_active_q && cur_beat_valid && !out_full;
+  wire                 open = !cur_active_q || (stream && cur_beat_eop);
+
+  cm_txa_arb u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready(ready),
+      .expired(any_expired),
+      .open(open),
+      .grant(grant),
+      .grant_port(grant_port)
+  );
+
+  // STREAM
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_active_q <= 1'b0;
+      cur_port_q   <= 2'd0;
+      cur_func_q   <= {CM_FUNC_W{1'b0}};
+    end else begin
+      if (grant) begin
+        cur_active_q <= 1'b1;
+        cur_port_q   <= grant_port;
+        cur_func_q   <= head_func[grant_port*CM_FUNC_W+:CM_FUNC_W];
+      end else if (open) begin
+        cur_active_q <= 1'b0;
+      end
+    end
+  end
+
+  genvar b;
+  generate
+    for (b = 0; b < PORTS; b = b + 1) begin : g_take
+      assign beat_take[b] = stream && (cur_port_q == b);
+    end
+  endgenerate
+
+  // OUTPUT BUFFER
+  // Two entries keep tx_ready out of the arbiter and still carry one beat per
+  // cycle. The buffer cannot run dry inside a TLP because the whole TLP waits
+  // in its port buffer.
+  wire [OUT_W-1:0] out_head;
+  wire             out_empty;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Fill count not needed.
+  cm_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(2),
+      .AW(1)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(stream),
+      .push_data({
+        cur_func_q, beat_sop[cur_port_q], cur_beat_eop, beat_data[cur_port_q*CM_BEAT_W+:CM_BEAT_W]
+      }),
+      .pop(tx_valid && tx_ready),
+      .pop_data(out_head),
+      .full(out_full),
+      .empty(out_empty),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire [CM_FUNC_W-1:0] out_func = out_head[OUT_W-1-:CM_FUNC_W];
+
+  assign tx_valid = !out_empty;
+  assign tx_sop   = out_head[CM_BEAT_W+1];
+  assign tx_eop   = out_head[CM_BEAT_W];
+  assign tx_data  = out_head[CM_BEAT_W-1:0];
+
+  // PENDING TLPS PER FUNCTION
+  // Counted from the first beat taken on a port to the last beat sent on TX.
+  wire tx_last = tx_valid && tx_ready && tx_eop;
+
+  genvar f;
+  generate
+    for (f = 0; f < CM_NFUNC; f = f + 1) begin : g_pend
+      reg [PEND_W-1:0] count_q;
+      wire [       2:0] arrive = {2'd0, in_first[RXD] && (rxd_txa_data[CM_CD_FUNC_LO+:CM_FUNC_W] == f)} +
+                                 {2'd0, in_first[HRT] && (hrt_txa_data[CM_CD_FUNC_LO+:CM_FUNC_W] == f)} +
+                                 {2'd0, in_first[PST] && (pst_txa_data[CM_PD_FUNC_LO+:CM_FUNC_W] == f)} +
+                                 {2'd0, in_first[NPR] && (npr_txa_data[CM_TD_FUNC_LO+:CM_FUNC_W] == f)};
+      wire leave = tx_last && (out_func == f);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= {PEND_W{1'b0}};
+        end else begin
+          count_q <= count_q + {{(PEND_W - 3) {1'b0}}, arrive} - {{(PEND_W - 1) {1'b0}}, leave};
+        end
+      end
+
+      assign txa_ctl_pending[f] = (count_q != {PEND_W{1'b0}});
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,199 @@
+// Producer port of the TX arbiter: input register, header build and TLP buffer.
+module cm_txa_port #(
+    parameter KIND  = 0,  // as cm_txa_hdr
+    parameter DEPTH = 8,  // buffer beats, and so the longest TLP taken
+    parameter AW    = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // PRODUCER
+    input  wire         in_valid,
+    output wire         in_ready,
+    input  wire         in_sop,
+    input  wire         in_eop,
+    input  wire [127:0] in_data,
+    input  wire [  7:0] in_snap,   // kept with the TLP from its first beat
+    input  wire [527:0] ctl_rid,
+
+    // HEAD TLP
+    output wire       head_valid,
+    output wire [5:0] head_func,
+    output wire [8:0] head_need,
+    output wire [7:0] head_snap,
+    output wire       any_expired,
+    input  wire       head_take,
+
+    // BEATS
+    output wire         beat_valid,
+    output wire         beat_sop,
+    output wire         beat_eop,
+    output wire [127:0] beat_data,
+    input  wire         beat_take
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include file holds more fields than one module uses.
+  `include "cm_tlp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam KIND_CPL = 0;
+  localparam BEAT_W = 128;
+  localparam META_W = 6 + 9 + 8 + 1;
+  localparam BUF_W = BEAT_W + 2;
+
+  // INPUT REGISTER
+  // Ready stays low in reset and in the first cycle after it, so no beat is
+  // taken while the port is still in reset.
+  reg               run_q;
+  reg               in_valid_q;
+  reg               in_sop_q;
+  reg               in_eop_q;
+  reg  [BEAT_W-1:0] in_data_q;
+  reg  [       7:0] in_snap_q;
+
+  wire              beat_full;
+  wire              accept = in_valid && in_ready;
+  wire              move = in_valid_q && !beat_full;
+
+  assign in_ready = run_q && (!in_valid_q || !beat_full);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q      <= 1'b0;
+      in_valid_q <= 1'b0;
+      in_sop_q   <= 1'b0;
+      in_eop_q   <= 1'b0;
+      in_snap_q  <= 8'd0;
+    end else begin
+      run_q <= 1'b1;
+      if (accept) begin
+        in_valid_q <= 1'b1;
+        in_sop_q   <= in_sop;
+        in_eop_q   <= in_eop;
+        if (in_sop) begin
+          in_snap_q <= in_snap;
+        end
+      end else if (move) begin
+        in_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      in_data_q <= in_data;
+    end
+  end
+
+  // HEADER BUILD
+  wire [BEAT_W-1:0] header;
+  wire [       5:0] func;
+  wire [       8:0] need;
+  wire              expired;
+
+  cm_txa_hdr #(
+      .KIND(KIND)
+  ) u_hdr (
+      .desc(in_data_q),
+      .ctl_rid(ctl_rid),
+      .header(header),
+      .func(func),
+      .data_need(need),
+      .expired(expired)
+  );
+
+  // TLP BUFFER
+  wire             beat_empty;
+  wire [BUF_W-1:0] beat_head;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Fill count not needed; the registered full flag gates the input register.
+  cm_fifo #(
+      .WIDTH(BUF_W),
+      .DEPTH(DEPTH),
+      .AW(AW)
+  ) u_beats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(move),
+      .push_data({in_sop_q, in_eop_q, in_sop_q ? header : in_data_q}),
+      .pop(beat_take),
+      .pop_data(beat_head),
+      .full(beat_full),
+      .empty(beat_empty),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign beat_valid = !beat_empty;
+  assign beat_sop   = beat_head[BUF_W-1];
+  assign beat_eop   = beat_head[BUF_W-2];
+  assign beat_data  = beat_head[BEAT_W-1:0];
+
+  // TLP DESCRIPTIONS
+  // An entry is written with the last beat, so a TLP is offered for
+  // arbitration only once it sits whole in the buffer and can leave back to
+  // back.
+  reg  [META_W-1:0] meta_hold_q;
+  wire [META_W-1:0] meta_new = {func, need, in_snap_q, expired};
+  wire [META_W-1:0] meta_head;
+  wire              meta_empty;
+  wire              meta_push = move && in_eop_q;
+  wire [META_W-1:0] meta_push_data = in_sop_q ? meta_new : meta_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_hold_q <= {META_W{1'b0}};
+    end else if (move && in_sop_q) begin
+      meta_hold_q <= meta_new;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Never full: every entry stands for a TLP still in the beat buffer.
+  cm_fifo #(
+      .WIDTH(META_W),
+      .DEPTH(DEPTH),
+      .AW(AW)
+  ) u_meta (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(meta_push),
+      .push_data(meta_push_data),
+      .pop(head_take),
+      .pop_data(meta_head),
+      .full(),
+      .empty(meta_empty),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire head_expired;
+
+  assign head_valid = !meta_empty;
+  assign {head_func, head_need, head_snap, head_expired} = meta_head;
+
+  // EXPIRED COMPLETIONS WAITING
+  // Counted from the descriptor taken on the port, so the TLPs ahead of an
+  // expired completion are pushed out even while it waits for buffer space.
+  reg  [AW:0] expired_count_q;
+  wire        expired_taken = accept && in_sop && (KIND == KIND_CPL) && in_data[CM_CD_EXPIRED];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expired_count_q <= {(AW + 1) {1'b0}};
+    end else begin
+      case ({
+        expired_taken, head_take && head_expired
+      })
+        2'b10:   expired_count_q <= expired_count_q + 1'b1;
+        2'b01:   expired_count_q <= expired_count_q - 1'b1;
+        default: expired_count_q <= expired_count_q;
+      endcase
+    end
+  end
+
+  assign any_expired = (expired_count_q != {(AW + 1) {1'b0}});
+
+endmodule
