@@ -1,0 +1,485 @@
+// Chamomile-EP top level: one SR-IOV entropy endpoint behind a 128-bit transaction layer.
+module cm_top (
+    input  wire         clk,
+    input  wire         rst_n,
+    // RX
+    input  wire         rx_valid,
+    output wire         rx_ready,
+    input  wire         rx_sop,
+    input  wire         rx_eop,
+    input  wire [127:0] rx_data,
+    input  wire [  5:0] rx_func,
+    output wire         rx_np_ok,
+    // TX
+    output wire         tx_valid,
+    input  wire         tx_ready,
+    output wire         tx_sop,
+    output wire         tx_eop,
+    output wire [127:0] tx_data,
+    // Credit limits
+    input  wire [  7:0] cred_ph_limit,
+    input  wire [ 11:0] cred_pd_limit,
+    input  wire [  7:0] cred_nph_limit,
+    input  wire [ 11:0] cred_npd_limit,
+    input  wire [  7:0] cred_cplh_limit,
+    input  wire [ 11:0] cred_cpld_limit,
+    input  wire         cred_ph_inf,
+    input  wire         cred_pd_inf,
+    input  wire         cred_nph_inf,
+    input  wire         cred_npd_inf,
+    input  wire         cred_cplh_inf,
+    input  wire         cred_cpld_inf,
+    // Sideband
+    input  wire [ 32:0] flr_req,
+    output wire [ 32:0] flr_done,
+    // Read by the DMA ring engine, MSI-X and the translation cache, which this
+    // build does not contain
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 32:0] bus_master_en,
+    input  wire [ 32:0] msix_en,
+    input  wire [ 32:0] msix_fmask,
+    input  wire [ 32:0] ats_en,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire         vf_enable,
+    input  wire [  5:0] num_vfs,
+    input  wire [ 15:0] pf_rid,
+    input  wire [ 15:0] first_vf_offset,
+    input  wire [ 15:0] vf_stride,
+    // Error reports
+    output wire         err_valid,
+    input  wire         err_ready,
+    output wire [  5:0] err_func,
+    output wire [  2:0] err_type,
+    output wire         err_hdr_valid,
+    output wire         err_overflow,
+    output wire [127:0] err_hdr,
+    // Noise sources
+    input  wire [  3:0] src_bit,
+    input  wire [  3:0] src_valid
+);
+
+  // RESET
+  wire          rst_sync_n;
+
+  // REGISTER BUS
+  wire          rb_valid;
+  wire          rb_write;
+  wire [   5:0] rb_func;
+  wire [  15:0] rb_addr;
+  wire [  31:0] rb_wdata;
+  wire [   3:0] rb_be;
+  wire          ctl_rb_hit;
+  wire [  31:0] ctl_rb_rdata;
+  wire          sfe_rb_hit;
+  wire [  31:0] sfe_rb_rdata;
+  wire          cnd_rb_hit;
+  wire [  31:0] cnd_rb_rdata;
+  wire          pool_rb_hit;
+  wire [  31:0] pool_rb_rdata;
+  wire          hrt_rb_hit;
+  wire [  31:0] hrt_rb_rdata;
+
+  // FUNCTION CONTROL
+  wire [ 527:0] ctl_rid;
+  wire [  32:0] ctl_func_ok;
+  wire          ctl_ready;
+  wire [  32:0] ctl_flr_busy;
+  wire [  32:0] hrt_flr_done;
+  wire [  32:0] pool_flr_done;
+  wire [  32:0] txa_ctl_pending;
+  wire          rxd_ctl_err_valid;
+  wire [   5:0] rxd_ctl_err_func;
+  wire [   2:0] rxd_ctl_err_type;
+  wire [ 127:0] rxd_ctl_err_hdr;
+  wire          pool_ctl_ded_valid;
+  wire [   5:0] pool_ctl_ded_func;
+  wire          cnd_ctl_kat_fail;
+
+  // ENTROPY PATH
+  wire [   3:0] sfe_cnd_blk_valid;
+  wire [   3:0] sfe_cnd_blk_last;
+  wire [   7:0] sfe_cnd_blk_slot;
+  wire [  31:0] sfe_cnd_blk_seq;
+  wire [2047:0] sfe_cnd_blk_data;
+  wire [   3:0] cnd_sfe_blk_take;
+  wire [  15:0] sfe_cnd_quar;
+  wire          cnd_sfe_rel_valid;
+  wire [   1:0] cnd_sfe_rel_src;
+  wire [   1:0] cnd_sfe_rel_slot;
+  wire [   7:0] sfe_src_state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          sfe_health_event;  // PF MSI-X vector 0, not in this build
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire          cnd_pool_valid;
+  wire          pool_cnd_ready;
+  wire [ 255:0] cnd_pool_digest;
+  wire [   1:0] cnd_pool_src;
+  wire          cnd_kat_ok;
+
+  // HELD READS
+  wire [  11:0] rxd_time;
+  wire          rxd_hrt_valid;
+  wire          hrt_rxd_ready;
+  wire [   5:0] rxd_hrt_func;
+  wire [  15:0] rxd_hrt_rid;
+  wire [   9:0] rxd_hrt_tag;
+  wire [   2:0] rxd_hrt_tc;
+  wire [   2:0] rxd_hrt_attr;
+  wire [   4:0] rxd_hrt_len;
+  wire [   6:0] rxd_hrt_la;
+  wire [  11:0] rxd_hrt_bc;
+  wire [  11:0] rxd_hrt_arrival;
+  wire          hrt_pool_req_valid;
+  wire          pool_hrt_req_ready;
+  wire [   5:0] hrt_pool_req_func;
+  wire [   3:0] hrt_pool_req_words;
+  wire          pool_hrt_gnt_valid;
+  wire [   3:0] pool_hrt_gnt_words;
+  wire          pool_hrt_word_valid;
+  wire [  31:0] pool_hrt_word_data;
+  wire          pool_hrt_word_bad;
+  wire [  32:0] pool_hrt_nonempty;
+  wire [  32:0] hrt_pool_wait;
+  wire          hrt_pool_act_valid;
+  wire [   5:0] hrt_pool_act_func;
+
+  // DMA PORT OF THE POOL
+  // The DMA ring engine is not part of this build, so its requests are tied off.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          pool_dma_req_ready;
+  wire          pool_dma_gnt_valid;
+  wire          pool_dma_gnt_ok;
+  wire          pool_dma_word_valid;
+  wire [  31:0] pool_dma_word_data;
+  wire          pool_dma_word_bad;
+  wire [  32:0] pool_dma_avail;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // TX PRODUCERS
+  wire          rxd_txa_valid;
+  wire          txa_rxd_ready;
+  wire          rxd_txa_sop;
+  wire          rxd_txa_eop;
+  wire [ 127:0] rxd_txa_data;
+  wire          hrt_txa_valid;
+  wire          txa_hrt_ready;
+  wire          hrt_txa_sop;
+  wire          hrt_txa_eop;
+  wire [ 127:0] hrt_txa_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          txa_pst_ready;
+  wire          txa_npr_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // TRANSLATION TRAFFIC
+  // The translation cache is not part of this build: translation completions
+  // and invalidate requests are taken and discarded so that RX never stalls.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          rxd_atc_valid;
+  wire          rxd_atc_sop;
+  wire          rxd_atc_eop;
+  wire [ 127:0] rxd_atc_data;
+  wire [   5:0] rxd_atc_func;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cm_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n_async(rst_n),
+      .rst_n_sync(rst_sync_n)
+  );
+
+  cm_rxd u_rxd (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .rx_valid(rx_valid),
+      .rx_ready(rx_ready),
+      .rx_sop(rx_sop),
+      .rx_eop(rx_eop),
+      .rx_data(rx_data),
+      .rx_func(rx_func),
+      .rx_np_ok(rx_np_ok),
+      .rb_valid(rb_valid),
+      .rb_write(rb_write),
+      .rb_func(rb_func),
+      .rb_addr(rb_addr),
+      .rb_wdata(rb_wdata),
+      .rb_be(rb_be),
+      .ctl_rb_hit(ctl_rb_hit),
+      .ctl_rb_rdata(ctl_rb_rdata),
+      .sfe_rb_hit(sfe_rb_hit),
+      .sfe_rb_rdata(sfe_rb_rdata),
+      .cnd_rb_hit(cnd_rb_hit),
+      .cnd_rb_rdata(cnd_rb_rdata),
+      .pool_rb_hit(pool_rb_hit),
+      .pool_rb_rdata(pool_rb_rdata),
+      .hrt_rb_hit(hrt_rb_hit),
+      .hrt_rb_rdata(hrt_rb_rdata),
+      .rxd_time(rxd_time),
+      .rxd_hrt_valid(rxd_hrt_valid),
+      .hrt_rxd_ready(hrt_rxd_ready),
+      .rxd_hrt_func(rxd_hrt_func),
+      .rxd_hrt_rid(rxd_hrt_rid),
+      .rxd_hrt_tag(rxd_hrt_tag),
+      .rxd_hrt_tc(rxd_hrt_tc),
+      .rxd_hrt_attr(rxd_hrt_attr),
+      .rxd_hrt_len(rxd_hrt_len),
+      .rxd_hrt_la(rxd_hrt_la),
+      .rxd_hrt_bc(rxd_hrt_bc),
+      .rxd_hrt_arrival(rxd_hrt_arrival),
+      .rxd_txa_valid(rxd_txa_valid),
+      .txa_rxd_ready(txa_rxd_ready),
+      .rxd_txa_sop(rxd_txa_sop),
+      .rxd_txa_eop(rxd_txa_eop),
+      .rxd_txa_data(rxd_txa_data),
+      .rxd_atc_valid(rxd_atc_valid),
+      .atc_rxd_ready(1'b1),
+      .rxd_atc_sop(rxd_atc_sop),
+      .rxd_atc_eop(rxd_atc_eop),
+      .rxd_atc_data(rxd_atc_data),
+      .rxd_atc_func(rxd_atc_func),
+      .rxd_ctl_err_valid(rxd_ctl_err_valid),
+      .rxd_ctl_err_func(rxd_ctl_err_func),
+      .rxd_ctl_err_type(rxd_ctl_err_type),
+      .rxd_ctl_err_hdr(rxd_ctl_err_hdr),
+      .ctl_func_ok(ctl_func_ok),
+      .ctl_ready(ctl_ready)
+  );
+
+  cm_ctl u_ctl (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .flr_req(flr_req),
+      .flr_done(flr_done),
+      .vf_enable(vf_enable),
+      .num_vfs(num_vfs),
+      .pf_rid(pf_rid),
+      .first_vf_offset(first_vf_offset),
+      .vf_stride(vf_stride),
+      .err_valid(err_valid),
+      .err_ready(err_ready),
+      .err_func(err_func),
+      .err_type(err_type),
+      .err_hdr_valid(err_hdr_valid),
+      .err_overflow(err_overflow),
+      .err_hdr(err_hdr),
+      .ctl_rid(ctl_rid),
+      .ctl_ready(ctl_ready),
+      .ctl_func_ok(ctl_func_ok),
+      .ctl_flr_busy(ctl_flr_busy),
+      .hrt_flr_done(hrt_flr_done),
+      .pool_flr_done(pool_flr_done),
+      .txa_ctl_pending(txa_ctl_pending),
+      .rxd_ctl_err_valid(rxd_ctl_err_valid),
+      .rxd_ctl_err_func(rxd_ctl_err_func),
+      .rxd_ctl_err_type(rxd_ctl_err_type),
+      .rxd_ctl_err_hdr(rxd_ctl_err_hdr),
+      .pool_ctl_ded_valid(pool_ctl_ded_valid),
+      .pool_ctl_ded_func(pool_ctl_ded_func),
+      .cnd_ctl_kat_fail(cnd_ctl_kat_fail),
+      .atc_ctl_err_valid(1'b0),
+      .atc_ctl_err_func(6'd0),
+      .atc_ctl_err_hdr(128'd0),
+      .rb_valid(rb_valid),
+      .rb_write(rb_write),
+      .rb_func(rb_func),
+      .rb_addr(rb_addr),
+      .rb_wdata(rb_wdata),
+      .rb_be(rb_be),
+      .ctl_rb_hit(ctl_rb_hit),
+      .ctl_rb_rdata(ctl_rb_rdata)
+  );
+
+  cm_sfe u_sfe (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .src_bit(src_bit),
+      .src_valid(src_valid),
+      .sfe_cnd_blk_valid(sfe_cnd_blk_valid),
+      .sfe_cnd_blk_last(sfe_cnd_blk_last),
+      .sfe_cnd_blk_slot(sfe_cnd_blk_slot),
+      .sfe_cnd_blk_seq(sfe_cnd_blk_seq),
+      .sfe_cnd_blk_data(sfe_cnd_blk_data),
+      .cnd_sfe_blk_take(cnd_sfe_blk_take),
+      .sfe_cnd_quar(sfe_cnd_quar),
+      .cnd_sfe_rel_valid(cnd_sfe_rel_valid),
+      .cnd_sfe_rel_src(cnd_sfe_rel_src),
+      .cnd_sfe_rel_slot(cnd_sfe_rel_slot),
+      .sfe_src_state(sfe_src_state),
+      .sfe_health_event(sfe_health_event),
+      .rb_valid(rb_valid),
+      .rb_write(rb_write),
+      .rb_func(rb_func),
+      .rb_addr(rb_addr),
+      .rb_wdata(rb_wdata),
+      .rb_be(rb_be),
+      .sfe_rb_hit(sfe_rb_hit),
+      .sfe_rb_rdata(sfe_rb_rdata)
+  );
+
+  cm_cnd u_cnd (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .sfe_cnd_blk_valid(sfe_cnd_blk_valid),
+      .sfe_cnd_blk_last(sfe_cnd_blk_last),
+      .sfe_cnd_blk_slot(sfe_cnd_blk_slot),
+      .sfe_cnd_blk_seq(sfe_cnd_blk_seq),
+      .sfe_cnd_blk_data(sfe_cnd_blk_data),
+      .cnd_sfe_blk_take(cnd_sfe_blk_take),
+      .sfe_cnd_quar(sfe_cnd_quar),
+      .cnd_sfe_rel_valid(cnd_sfe_rel_valid),
+      .cnd_sfe_rel_src(cnd_sfe_rel_src),
+      .cnd_sfe_rel_slot(cnd_sfe_rel_slot),
+      .cnd_pool_valid(cnd_pool_valid),
+      .pool_cnd_ready(pool_cnd_ready),
+      .cnd_pool_digest(cnd_pool_digest),
+      .cnd_pool_src(cnd_pool_src),
+      .cnd_kat_ok(cnd_kat_ok),
+      .cnd_ctl_kat_fail(cnd_ctl_kat_fail),
+      .rb_valid(rb_valid),
+      .rb_write(rb_write),
+      .rb_func(rb_func),
+      .rb_addr(rb_addr),
+      .rb_wdata(rb_wdata),
+      .rb_be(rb_be),
+      .cnd_rb_hit(cnd_rb_hit),
+      .cnd_rb_rdata(cnd_rb_rdata)
+  );
+
+  cm_pool u_pool (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cnd_pool_valid(cnd_pool_valid),
+      .pool_cnd_ready(pool_cnd_ready),
+      .cnd_pool_digest(cnd_pool_digest),
+      .cnd_pool_src(cnd_pool_src),
+      .hrt_pool_req_valid(hrt_pool_req_valid),
+      .pool_hrt_req_ready(pool_hrt_req_ready),
+      .hrt_pool_req_func(hrt_pool_req_func),
+      .hrt_pool_req_words(hrt_pool_req_words),
+      .pool_hrt_gnt_valid(pool_hrt_gnt_valid),
+      .pool_hrt_gnt_words(pool_hrt_gnt_words),
+      .pool_hrt_word_valid(pool_hrt_word_valid),
+      .pool_hrt_word_data(pool_hrt_word_data),
+      .pool_hrt_word_bad(pool_hrt_word_bad),
+      .pool_hrt_nonempty(pool_hrt_nonempty),
+      .hrt_pool_wait(hrt_pool_wait),
+      .hrt_pool_act_valid(hrt_pool_act_valid),
+      .hrt_pool_act_func(hrt_pool_act_func),
+      .dma_pool_req_valid(1'b0),
+      .pool_dma_req_ready(pool_dma_req_ready),
+      .dma_pool_req_func(6'd0),
+      .pool_dma_gnt_valid(pool_dma_gnt_valid),
+      .pool_dma_gnt_ok(pool_dma_gnt_ok),
+      .pool_dma_word_valid(pool_dma_word_valid),
+      .pool_dma_word_data(pool_dma_word_data),
+      .pool_dma_word_bad(pool_dma_word_bad),
+      .pool_dma_avail(pool_dma_avail),
+      .dma_pool_ring_on(33'd0),
+      .ctl_flr_busy(ctl_flr_busy),
+      .pool_flr_done(pool_flr_done),
+      .pool_ctl_ded_valid(pool_ctl_ded_valid),
+      .pool_ctl_ded_func(pool_ctl_ded_func),
+      .rb_valid(rb_valid),
+      .rb_write(rb_write),
+      .rb_func(rb_func),
+      .rb_addr(rb_addr),
+      .rb_wdata(rb_wdata),
+      .rb_be(rb_be),
+      .pool_rb_hit(pool_rb_hit),
+      .pool_rb_rdata(pool_rb_rdata)
+  );
+
+  cm_hrt u_hrt (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .rxd_time(rxd_time),
+      .rxd_hrt_valid(rxd_hrt_valid),
+      .hrt_rxd_ready(hrt_rxd_ready),
+      .rxd_hrt_func(rxd_hrt_func),
+      .rxd_hrt_rid(rxd_hrt_rid),
+      .rxd_hrt_tag(rxd_hrt_tag),
+      .rxd_hrt_tc(rxd_hrt_tc),
+      .rxd_hrt_attr(rxd_hrt_attr),
+      .rxd_hrt_len(rxd_hrt_len),
+      .rxd_hrt_la(rxd_hrt_la),
+      .rxd_hrt_bc(rxd_hrt_bc),
+      .rxd_hrt_arrival(rxd_hrt_arrival),
+      .hrt_pool_req_valid(hrt_pool_req_valid),
+      .pool_hrt_req_ready(pool_hrt_req_ready),
+      .hrt_pool_req_func(hrt_pool_req_func),
+      .hrt_pool_req_words(hrt_pool_req_words),
+      .pool_hrt_gnt_valid(pool_hrt_gnt_valid),
+      .pool_hrt_gnt_words(pool_hrt_gnt_words),
+      .pool_hrt_word_valid(pool_hrt_word_valid),
+      .pool_hrt_word_data(pool_hrt_word_data),
+      .pool_hrt_word_bad(pool_hrt_word_bad),
+      .pool_hrt_nonempty(pool_hrt_nonempty),
+      .hrt_pool_wait(hrt_pool_wait),
+      .hrt_pool_act_valid(hrt_pool_act_valid),
+      .hrt_pool_act_func(hrt_pool_act_func),
+      .hrt_txa_valid(hrt_txa_valid),
+      .txa_hrt_ready(txa_hrt_ready),
+      .hrt_txa_sop(hrt_txa_sop),
+      .hrt_txa_eop(hrt_txa_eop),
+      .hrt_txa_data(hrt_txa_data),
+      .sfe_src_state(sfe_src_state),
+      .cnd_kat_ok(cnd_kat_ok),
+      .ctl_flr_busy(ctl_flr_busy),
+      .hrt_flr_done(hrt_flr_done),
+      .rb_valid(rb_valid),
+      .rb_write(rb_write),
+      .rb_func(rb_func),
+      .rb_addr(rb_addr),
+      .rb_wdata(rb_wdata),
+      .rb_be(rb_be),
+      .hrt_rb_hit(hrt_rb_hit),
+      .hrt_rb_rdata(hrt_rb_rdata)
+  );
+
+  // Posted and translation-request ports wait for the DMA ring engine, MSI-X
+  // and the translation cache.
+  cm_txa u_txa (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .tx_valid(tx_valid),
+      .tx_ready(tx_ready),
+      .tx_sop(tx_sop),
+      .tx_eop(tx_eop),
+      .tx_data(tx_data),
+      .cred_ph_limit(cred_ph_limit),
+      .cred_pd_limit(cred_pd_limit),
+      .cred_nph_limit(cred_nph_limit),
+      .cred_npd_limit(cred_npd_limit),
+      .cred_cplh_limit(cred_cplh_limit),
+      .cred_cpld_limit(cred_cpld_limit),
+      .cred_ph_inf(cred_ph_inf),
+      .cred_pd_inf(cred_pd_inf),
+      .cred_nph_inf(cred_nph_inf),
+      .cred_npd_inf(cred_npd_inf),
+      .cred_cplh_inf(cred_cplh_inf),
+      .cred_cpld_inf(cred_cpld_inf),
+      .rxd_txa_valid(rxd_txa_valid),
+      .txa_rxd_ready(txa_rxd_ready),
+      .rxd_txa_sop(rxd_txa_sop),
+      .rxd_txa_eop(rxd_txa_eop),
+      .rxd_txa_data(rxd_txa_data),
+      .hrt_txa_valid(hrt_txa_valid),
+      .txa_hrt_ready(txa_hrt_ready),
+      .hrt_txa_sop(hrt_txa_sop),
+      .hrt_txa_eop(hrt_txa_eop),
+      .hrt_txa_data(hrt_txa_data),
+      .pst_txa_valid(1'b0),
+      .txa_pst_ready(txa_pst_ready),
+      .pst_txa_sop(1'b0),
+      .pst_txa_eop(1'b0),
+      .pst_txa_data(128'd0),
+      .npr_txa_valid(1'b0),
+      .txa_npr_ready(txa_npr_ready),
+      .npr_txa_sop(1'b0),
+      .npr_txa_eop(1'b0),
+      .npr_txa_data(128'd0),
+      .ctl_rid(ctl_rid),
+      .txa_ctl_pending(txa_ctl_pending)
+  );
+
+endmodule
