@@ -53,7 +53,7 @@ elab:
 
 # MUTANTS
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
-MUTANT_UNITS := sfe cnd pool hrt rxd ctl
+MUTANT_UNITS := sfe cnd pool hrt rxd ctl txa
 
 mutants:
 	@bash dv/mutants/run.sh $(JOBS) $(MUTANT_UNITS)
