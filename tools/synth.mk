@@ -3,7 +3,7 @@
 
 UNIT ?= cm_cnd
 SYNTH_UNIT_DIR = $(BUILD)/synth_$(UNIT)
-SYNTH_UNIT_LIST = $(ROOT)/rtl/$(patsubst cm_%,%,$(UNIT)).f
+SYNTH_UNIT_LIST = $(firstword $(wildcard $(ROOT)/rtl/$(UNIT).f) $(ROOT)/rtl/$(patsubst cm_%,%,$(UNIT)).f)
 
 .PHONY: synth-unit
 
