@@ -2,6 +2,7 @@
 module cm_hrt_chk (
     input logic clk,
     input logic rst_n,
+    input logic done_valid,
 
     input logic        rxd_hrt_valid,
     input logic        hrt_rxd_ready,
@@ -157,11 +158,17 @@ module cm_hrt_chk (
     end
   endgenerate
 
+  // The statistics pipeline relies on completions ending two cycles apart
+  a_done_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid)
+  else $error("cm_hrt: completions ended in consecutive cycles");
+
 endmodule
 
 bind cm_hrt cm_hrt_chk u_cm_hrt_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .done_valid(done_valid),
     .rxd_hrt_valid(rxd_hrt_valid),
     .hrt_rxd_ready(hrt_rxd_ready),
     .rxd_fields({

@@ -37,7 +37,6 @@ module cm_ctl_errq (
   localparam REC_W = 139;  // {func, type, hdr_valid, overflow, hdr}
   localparam SOURCES = 5;  // overflow, rxd, atc, pool, cnd
   localparam NPEND = CM_NFUNC * CM_NERR_TYPES;
-  localparam PEND_W = 8;
 
   // QUEUE STATE
   reg     [        REC_W-1:0] errq_rec_q                                  [0:DEPTH-1];
@@ -70,7 +69,21 @@ module cm_ctl_errq (
     end
   end
 
-  wire [PEND_W-1:0] pend_pick = {2'b00, pend_func} * CM_NERR_TYPES[PEND_W-1:0] + {5'b0, pend_type};
+  // The same bit as a one-hot mask, built per row so that the clear does not
+  // wait for the encoded function and type.
+  reg [NPEND-1:0] pend_first;
+  reg [CM_NERR_TYPES-1:0] row_bits;
+  reg row_seen;
+
+  always @* begin
+    row_seen = 1'b0;
+    for (i = 0; i < CM_NFUNC; i = i + 1) begin
+      row_bits = errq_pend_q[i*CM_NERR_TYPES+:CM_NERR_TYPES];
+      pend_first[i*CM_NERR_TYPES+:CM_NERR_TYPES] =
+          (row_seen ? {CM_NERR_TYPES{1'b0}} : row_bits & ~(row_bits - 1'b1));
+      row_seen = row_seen | (|row_bits);
+    end
+  end
 
   // CANDIDATES
   reg [SOURCES-1:0] cand_valid;
@@ -120,8 +133,7 @@ module cm_ctl_errq (
 
   wire [    CNT_W-1:0] take_count = {2'b00, cand_take[0]} + {2'b00, cand_take[1]}
       + {2'b00, cand_take[2]} + {2'b00, cand_take[3]} + {2'b00, cand_take[4]};
-  wire [    NPEND-1:0] pend_clear = cand_take[0] ? ({{(NPEND - 1) {1'b0}}, 1'b1} << pend_pick)
-      : {NPEND{1'b0}};
+  wire [NPEND-1:0] pend_clear = cand_take[0] ? pend_first : {NPEND{1'b0}};
 
   // UPDATE
   always @(posedge clk or negedge rst_n) begin

@@ -12,6 +12,24 @@ module cm_ctl_rid (
   localparam NVF = 32;
   localparam IDX_W = 6;
 
+  // SIDEBAND INPUTS
+  // Registered first, so the change compare and the first sum start from flops.
+  reg [15:0] pf_rid_q;
+  reg [15:0] first_vf_offset_q;
+  reg [15:0] vf_stride_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_rid_q          <= 16'b0;
+      first_vf_offset_q <= 16'b0;
+      vf_stride_q       <= 16'b0;
+    end else begin
+      pf_rid_q          <= pf_rid;
+      first_vf_offset_q <= first_vf_offset;
+      vf_stride_q       <= vf_stride;
+    end
+  end
+
   // SNAPSHOT AND SWEEP
   reg [15:0] rid_pf_q;
   reg [15:0] rid_offset_q;
@@ -19,8 +37,8 @@ module cm_ctl_rid (
   reg [IDX_W-1:0] rid_idx_q;
   reg [15:0] rid_sum_q;
 
-  wire rid_change = (pf_rid != rid_pf_q) || (first_vf_offset != rid_offset_q)
-      || (vf_stride != rid_stride_q);
+  wire rid_change = (pf_rid_q != rid_pf_q) || (first_vf_offset_q != rid_offset_q)
+      || (vf_stride_q != rid_stride_q);
   wire rid_wrap = rid_idx_q == NVF[IDX_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
@@ -31,11 +49,11 @@ module cm_ctl_rid (
       rid_idx_q    <= 6'd1;
       rid_sum_q    <= 16'b0;
     end else if (rid_change) begin
-      rid_pf_q     <= pf_rid;
-      rid_offset_q <= first_vf_offset;
-      rid_stride_q <= vf_stride;
+      rid_pf_q     <= pf_rid_q;
+      rid_offset_q <= first_vf_offset_q;
+      rid_stride_q <= vf_stride_q;
       rid_idx_q    <= 6'd1;
-      rid_sum_q    <= pf_rid + first_vf_offset;
+      rid_sum_q    <= pf_rid_q + first_vf_offset_q;
     end else if (rid_wrap) begin
       rid_idx_q <= 6'd1;
       rid_sum_q <= rid_pf_q + rid_offset_q;

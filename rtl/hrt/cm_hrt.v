@@ -139,6 +139,7 @@ module cm_hrt (
   reg [NF-1:0] settle2_q;
   wire [NF*LW-1:0] limit_flat;
   reg [NF*LW-1:0] held_flat;
+  reg [NF-1:0] want_q;  // request pushed last cycle, not yet in pending_q
   reg [NF-1:0] wake_ok;
 
   // A woken entry must not see the nonempty flag of a pool that its neighbor's
@@ -148,7 +149,7 @@ module cm_hrt (
     for (f = 0; f < NF; f = f + 1) begin
       held_flat[f*LW+:LW] = held_q[f];
       wake_ok[f] = nonempty_q[f] & ~flr_q[f] & (pending_q[f] == {PEND_W{1'b0}}) &
-          ~settle1_q[f] & ~settle2_q[f];
+          ~want_q[f] & ~settle1_q[f] & ~settle2_q[f];
     end
   end
 
@@ -301,6 +302,9 @@ module cm_hrt (
   wire [NF-1:0] rxd_dec = rxd_fire ? one << rxd_hrt_func : {NF{1'b0}};
   wire [NF-1:0] done_dec = done_valid ? one << done_func : {NF{1'b0}};
   wire [NF-1:0] want_dec = (job_push && job_push_want) ? one << job_push_func : {NF{1'b0}};
+
+  // The pending count takes a new request one cycle late, to keep the pick out
+  // of the counter's adder. wake_ok covers that cycle through want_q.
   wire [NF-1:0] grant_dec = grant_pop_valid ? one << grant_pop_func : {NF{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -310,6 +314,7 @@ module cm_hrt (
         inside_q[f]  <= {INSIDE_W{1'b0}};
         pending_q[f] <= {PEND_W{1'b0}};
       end
+      want_q             <= {NF{1'b0}};
       settle1_q          <= {NF{1'b0}};
       settle2_q          <= {NF{1'b0}};
       hrt_flr_done       <= {NF{1'b0}};
@@ -321,10 +326,11 @@ module cm_hrt (
             {{(LW - 1) {1'b0}}, pick_dec[f]};
         inside_q[f] <= inside_q[f] + {{(INSIDE_W - 1) {1'b0}}, rxd_dec[f]} -
             {{(INSIDE_W - 1) {1'b0}}, done_dec[f]};
-        pending_q[f] <= pending_q[f] + {{(PEND_W - 1) {1'b0}}, want_dec[f]} -
+        pending_q[f] <= pending_q[f] + {{(PEND_W - 1) {1'b0}}, want_q[f]} -
             {{(PEND_W - 1) {1'b0}}, grant_dec[f]};
         hrt_flr_done[f] <= (inside_q[f] == {INSIDE_W{1'b0}});
       end
+      want_q             <= want_dec;
       settle1_q          <= grant_dec;
       settle2_q          <= settle1_q;
       hrt_pool_act_valid <= arr_go & arr_multi;

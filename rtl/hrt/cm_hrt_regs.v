@@ -56,15 +56,22 @@ module cm_hrt_regs (
   endgenerate
 
   // COMPLETION EVENTS
-  // Counters are bumped one cycle after the event through a shared incrementer.
+  // A counter is read one cycle after its event and written, through a shared
+  // incrementer, the cycle after that. A completion is at least two beats, so
+  // events are two cycles apart and a write always lands before the next read.
   reg           ev_valid_q;
   reg  [   5:0] ev_func_q;
   reg           ev_busy_q;
   reg           ev_expired_q;
+  reg           inc_valid_q;
+  reg  [   5:0] inc_func_q;
+  reg           inc_busy_q;
+  reg  [  31:0] reads_sel_q;
+  reg  [  31:0] busy_sel_q;
+  wire [  31:0] reads_next = reads_sel_q + 32'd1;
+  wire [  31:0] busy_next = busy_sel_q + 32'd1;
 
-  wire [NF-1:0] ev_dec = ev_valid_q ? {{(NF - 1) {1'b0}}, 1'b1} << ev_func_q : {NF{1'b0}};
-  wire [  31:0] reads_next = reads_q[ev_func_q] + 32'd1;
-  wire [  31:0] busy_next = busy_q[ev_func_q] + 32'd1;
+  wire [NF-1:0] ev_dec = inc_valid_q ? {{(NF - 1) {1'b0}}, 1'b1} << inc_func_q : {NF{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,11 +79,21 @@ module cm_hrt_regs (
       ev_func_q    <= 6'd0;
       ev_busy_q    <= 1'b0;
       ev_expired_q <= 1'b0;
+      inc_valid_q  <= 1'b0;
+      inc_func_q   <= 6'd0;
+      inc_busy_q   <= 1'b0;
+      reads_sel_q  <= 32'd0;
+      busy_sel_q   <= 32'd0;
     end else begin
       ev_valid_q   <= done_valid;
       ev_func_q    <= done_func;
       ev_busy_q    <= done_busy;
       ev_expired_q <= done_expired;
+      inc_valid_q  <= ev_valid_q;
+      inc_func_q   <= ev_func_q;
+      inc_busy_q   <= ev_busy_q;
+      reads_sel_q  <= reads_q[ev_func_q];
+      busy_sel_q   <= busy_q[ev_func_q];
     end
   end
 
@@ -91,9 +108,7 @@ module cm_hrt_regs (
   wire hit_total_expired = pf & (rb_addr == CM_HRT_EXPIRED);
   wire [5:0] cfg_index = rb_addr[7:2] - CM_HRT_CFG[7:2];
 
-  // The named totals win where the HRT_CFG array overlaps them (function 32 at 0x4880).
-  wire        hit_cfg = pf & (rb_addr >= CM_HRT_CFG) & (rb_addr < CFG_END) &
-                        ~hit_total_busy & ~hit_total_expired;
+  wire hit_cfg = pf & (rb_addr >= CM_HRT_CFG) & (rb_addr < CFG_END);
 
   wire hit = hit_reads | hit_busy | hit_held | hit_cfg | hit_total_busy | hit_total_expired;
   wire cfg_write = rb_valid & rb_write & hit_cfg & rb_be[0];
@@ -118,7 +133,7 @@ module cm_hrt_regs (
           busy_q[f]  <= 32'd0;
         end else if (ev_dec[f]) begin
           reads_q[f] <= reads_next;
-          if (ev_busy_q) begin
+          if (inc_busy_q) begin
             busy_q[f] <= busy_next;
           end
         end
