@@ -1,0 +1,189 @@
+// Port-level protocol assertions for cm_top.
+module cm_top_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         rx_valid,
+    input logic         rx_ready,
+    input logic         rx_sop,
+    input logic         rx_eop,
+    input logic [127:0] rx_data,
+    input logic [  5:0] rx_func,
+    input logic         rx_np_ok,
+    input logic         tx_valid,
+    input logic         tx_ready,
+    input logic         tx_sop,
+    input logic         tx_eop,
+    input logic [127:0] tx_data,
+    input logic [  7:0] cred_ph_limit,
+    input logic [ 11:0] cred_pd_limit,
+    input logic [  7:0] cred_nph_limit,
+    input logic [ 11:0] cred_npd_limit,
+    input logic [  7:0] cred_cplh_limit,
+    input logic [ 11:0] cred_cpld_limit,
+    input logic         cred_ph_inf,
+    input logic         cred_pd_inf,
+    input logic         cred_nph_inf,
+    input logic         cred_npd_inf,
+    input logic         cred_cplh_inf,
+    input logic         cred_cpld_inf,
+    input logic [ 32:0] flr_done,
+    input logic         err_valid,
+    input logic         err_ready,
+    input logic [  5:0] err_func,
+    input logic [  2:0] err_type,
+    input logic         err_hdr_valid,
+    input logic         err_overflow,
+    input logic [127:0] err_hdr
+);
+
+  // TX PACKET STATE
+  logic        tx_in_tlp;
+  logic [ 7:0] used_ph;
+  logic [11:0] used_pd;
+  logic [ 7:0] used_nph;
+  logic [11:0] used_npd;
+  logic [ 7:0] used_cplh;
+  logic [11:0] used_cpld;
+
+  wire  [ 2:0] tx_fmt = tx_data[31:29];
+  wire  [ 4:0] tx_type = tx_data[28:24];
+  wire  [10:0] tx_len = (tx_data[9:0] == 10'd0) ? 11'd1024 : {1'b0, tx_data[9:0]};
+  wire  [11:0] tx_data_credits = tx_fmt[1] ? 12'((tx_len + 11'd3) >> 2) : 12'd0;
+  wire         tx_is_cpl = tx_type == 5'b01010;
+  wire         tx_is_msg = tx_type[4:3] == 2'b10;
+  wire         tx_is_posted = !tx_is_cpl && (tx_fmt[1] || tx_is_msg);
+  wire         tx_is_np = !tx_is_cpl && !tx_is_posted;
+  wire         tx_start = tx_valid && tx_sop && !tx_in_tlp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_in_tlp <= 1'b0;
+      used_ph   <= '0;
+      used_pd   <= '0;
+      used_nph  <= '0;
+      used_npd  <= '0;
+      used_cplh <= '0;
+      used_cpld <= '0;
+    end else if (tx_valid && tx_ready) begin
+      if (tx_sop) begin
+        if (tx_is_cpl) begin
+          used_cplh <= used_cplh + 8'd1;
+          used_cpld <= used_cpld + tx_data_credits;
+        end else if (tx_is_posted) begin
+          used_ph <= used_ph + 8'd1;
+          used_pd <= used_pd + tx_data_credits;
+        end else begin
+          used_nph <= used_nph + 8'd1;
+        end
+      end
+      tx_in_tlp <= !tx_eop;
+    end
+  end
+
+  // Header limits wrap at 256 and data limits at 4,096
+  function automatic logic fits_h(input logic [7:0] limit, input logic [7:0] used,
+                                  input logic infinite);
+    logic [7:0] room;
+    room = limit - (used + 8'd1);
+    return infinite || room <= 8'd128;
+  endfunction
+
+  function automatic logic fits_d(input logic [11:0] limit, input logic [11:0] used,
+                                  input logic [11:0] need, input logic infinite);
+    logic [11:0] room;
+    room = limit - (used + need);
+    return infinite || need == 12'd0 || room <= 12'd2048;
+  endfunction
+
+  // RESET
+  // Random initial state can hold an internal reset low from time zero with no
+  // edge, so flops only clear on the first clock. Checks start after that edge.
+  logic clocked = 1'b0;
+  always_ff @(posedge clk) clocked <= 1'b1;
+
+  a_reset_rx_ready :
+  assert property (@(posedge clk) clocked && !rst_n |-> !rx_ready);
+
+  a_reset_rx_np_ok :
+  assert property (@(posedge clk) clocked && !rst_n |-> !rx_np_ok);
+
+  a_reset_tx_valid :
+  assert property (@(posedge clk) clocked && !rst_n |-> !tx_valid);
+
+  a_reset_err_valid :
+  assert property (@(posedge clk) clocked && !rst_n |-> !err_valid);
+
+  a_reset_flr_done :
+  assert property (@(posedge clk) clocked && !rst_n |-> flr_done == '0);
+
+  // HANDSHAKES
+  a_rx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=>
+                   rx_valid && $stable(
+      rx_sop
+  ) && $stable(
+      rx_eop
+  ) && $stable(
+      rx_data
+  ) && $stable(
+      rx_func
+  ));
+
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_ready |=>
+                   tx_valid && $stable(
+      tx_sop
+  ) && $stable(
+      tx_eop
+  ) && $stable(
+      tx_data
+  ));
+
+  a_err_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=>
+                   err_valid && $stable(
+      err_func
+  ) && $stable(
+      err_type
+  ) && $stable(
+      err_hdr_valid
+  ) && $stable(
+      err_overflow
+  ) && $stable(
+      err_hdr
+  ));
+
+  a_err_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |->
+                   !(err_hdr_valid && err_overflow) && err_type <= 3'd6);
+
+  // TX PACKETS
+  a_tx_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_in_tlp |-> tx_valid && !tx_sop);
+
+  a_tx_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_in_tlp |-> tx_sop);
+
+  // CREDITS
+  a_credit_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_start && tx_is_cpl |-> fits_h(
+      cred_cplh_limit, used_cplh, cred_cplh_inf
+  ) && fits_d(
+      cred_cpld_limit, used_cpld, tx_data_credits, cred_cpld_inf
+  ));
+
+  a_credit_posted :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_start && tx_is_posted |-> fits_h(
+      cred_ph_limit, used_ph, cred_ph_inf
+  ) && fits_d(
+      cred_pd_limit, used_pd, tx_data_credits, cred_pd_inf
+  ));
+
+  a_credit_np :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_start && tx_is_np |-> fits_h(
+      cred_nph_limit, used_nph, cred_nph_inf
+  ));
+
+endmodule
+
+bind cm_top cm_top_chk u_cm_top_chk (.*);

@@ -1,0 +1,578 @@
+// Credit classes, in the order of the limit ports
+typedef enum int {
+  CRED_PH,
+  CRED_PD,
+  CRED_NPH,
+  CRED_NPD,
+  CRED_CPLH,
+  CRED_CPLD
+} cred_e;
+
+class cm_credit_return;
+  longint due;
+  int     kind;
+  int     amount;
+endclass
+
+class cm_ctrl_model;
+  virtual cm_top_if vif;
+  cm_ref_model ref_model;
+
+  // SETTINGS
+  int tx_ready_pct = 100;
+  int err_ready_pct = 100;
+  int rx_gap_pct = 0;
+  int np_allowance_pct = 50;
+  int credit_init[6] = '{32, 256, 32, 256, 32, 256};
+  bit credit_inf[6] = '{1, 1, 1, 1, 1, 1};
+  int return_min = 4;
+  int return_max = 40;
+  bit other_tlps_allowed = 0;
+  bit [3:0] silent_sources;  // sources that never give a sample
+  int latency_bound = 2000;
+  bit drive_in_reset;  // present RX beats while rst_n is asserted
+  int reset_hold_limit = 64;  // cycles from rst_n rising to rx_ready rising
+
+  // STATE
+  int limit[6];
+  int consumed[6];
+  cm_credit_return returns[$];
+  cm_req np_queue[$];
+  cm_req p_queue[$];
+  cm_expect outstanding[bit [25:0]];
+  bit reserved[bit [25:0]];
+  cm_err_exp err_pending[$];
+  bit err_overflowed[int];
+  int np_after_fall;
+  int epoch;
+  int entropy_fd;
+  longint reset_release;
+
+  // RESULTS
+  int errors;
+  int cpls_checked;
+  int window_cpls;
+  int window_bytes;
+  int busy_seen;
+  int expired_seen;
+  int reg_reads_checked;
+  int err_exact;
+  int err_overflow_records;
+  int err_alt_func;  // records for a missing function reported against the PF
+  int tlps_sent;
+  int np_in_allowance;
+  int lost_at_reset;
+  longint window_latency_max;
+  longint window_latency_accept_max;
+  longint rx_stall_max;
+  longint reset_hold_max;
+  longint credit_stall_cycles;
+
+  function new(virtual cm_top_if vif, cm_ref_model ref_model, string entropy_log);
+    this.vif = vif;
+    this.ref_model = ref_model;
+    entropy_fd = $fopen(entropy_log, "w");
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $error("[%0d] %s", vif.cycle, message);
+    if (errors >= 25) $fatal(1, "too many mismatches");
+  endfunction
+
+  function int modulus(int kind);
+    return (kind % 2 == 0) ? 256 : 4096;
+  endfunction
+
+  // QUEUES FOR THE GUESTS
+  function bit [25:0] key(bit [15:0] rid, bit [9:0] tag);
+    return {rid, tag};
+  endfunction
+
+  function bit tag_free(bit [15:0] rid, bit [9:0] tag);
+    return !reserved.exists(key(rid, tag));
+  endfunction
+
+  function int inflight(bit [15:0] rid);
+    int count = 0;
+    foreach (reserved[k]) if (k[25:10] == rid) count++;
+    return count;
+  endfunction
+
+  function void enqueue(cm_req r);
+    if (r.is_np()) begin
+      reserved[key(r.rid, r.tag)] = 1;
+      np_queue.push_back(r);
+    end else p_queue.push_back(r);
+  endfunction
+
+  function bit idle();
+    return np_queue.size() == 0 && p_queue.size() == 0 && reserved.size() == 0;
+  endfunction
+
+  // RESET
+  task drive_reset_values();
+    vif.rx_valid  <= 0;
+    vif.rx_sop    <= 0;
+    vif.rx_eop    <= 0;
+    vif.rx_data   <= '0;
+    vif.rx_func   <= '0;
+    vif.tx_ready  <= 0;
+    vif.err_ready <= 0;
+    for (int k = 0; k < 6; k++) begin
+      limit[k] = credit_init[k] % modulus(k);
+      consumed[k] = 0;
+    end
+    returns.delete();
+    drive_limits();
+  endtask
+
+  function void drive_limits();
+    vif.cred_ph_limit   <= limit[CRED_PH];
+    vif.cred_pd_limit   <= limit[CRED_PD];
+    vif.cred_nph_limit  <= limit[CRED_NPH];
+    vif.cred_npd_limit  <= limit[CRED_NPD];
+    vif.cred_cplh_limit <= limit[CRED_CPLH];
+    vif.cred_cpld_limit <= limit[CRED_CPLD];
+    vif.cred_ph_inf     <= credit_inf[CRED_PH];
+    vif.cred_pd_inf     <= credit_inf[CRED_PD];
+    vif.cred_nph_inf    <= credit_inf[CRED_NPH];
+    vif.cred_npd_inf    <= credit_inf[CRED_NPD];
+    vif.cred_cplh_inf   <= credit_inf[CRED_CPLH];
+    vif.cred_cpld_inf   <= credit_inf[CRED_CPLD];
+  endfunction
+
+  // Everything in flight is lost when rst_n is asserted
+  function void flush_for_reset();
+    lost_at_reset += outstanding.size();
+    outstanding.delete();
+    reserved.delete();
+    np_queue.delete();
+    p_queue.delete();
+    err_pending.delete();
+    err_overflowed.delete();
+    ref_model.reset();
+    epoch++;
+  endfunction
+
+  // RX
+  task drive_tlp(cm_req r);
+    int beats = 1 + r.data_beats();
+    cm_expect e;
+    for (int b = 0; b < beats; b++) begin
+      vif.rx_valid <= 1;
+      vif.rx_sop   <= b == 0;
+      vif.rx_eop   <= b == beats - 1;
+      vif.rx_data  <= (b == 0) ? r.header() : r.data_beat(b - 1);
+      vif.rx_func  <= r.func;
+      do @(posedge vif.clk); while (!(vif.rst_n && vif.rx_ready) && (vif.rst_n || drive_in_reset));
+      if (!vif.rst_n) begin
+        r.dropped = 1;
+        vif.rx_valid <= 0;
+        return;
+      end
+      if (b == 0) begin
+        cm_err_exp new_errors[$];
+        r.arrival = vif.cycle;
+        r.epoch = epoch;
+        e = ref_model.accept(r, new_errors);
+        foreach (new_errors[i]) err_pending.push_back(new_errors[i]);
+        if (e.np) outstanding[key(r.rid, r.tag)] = e;
+      end
+    end
+    tlps_sent++;
+    vif.rx_valid <= 0;
+    vif.rx_sop   <= 0;
+    vif.rx_eop   <= 0;
+  endtask
+
+  task rx_loop();
+    forever begin
+      bit np_go;
+      cm_req r;
+      @(posedge vif.clk);
+      if (!vif.rst_n && !drive_in_reset) continue;
+      if (vif.rx_np_ok) np_after_fall = 0;
+      if (rx_gap_pct > 0 && $urandom_range(99) < rx_gap_pct) continue;
+      np_go = np_queue.size() > 0 &&
+          (vif.rx_np_ok || (np_after_fall < 2 && $urandom_range(99) < np_allowance_pct));
+      if (np_go && (p_queue.size() == 0 || $urandom_range(1))) begin
+        r = np_queue.pop_front();
+        if (!vif.rx_np_ok) begin
+          np_after_fall++;
+          np_in_allowance++;
+        end
+      end else if (p_queue.size() > 0) r = p_queue.pop_front();
+      else continue;
+      drive_tlp(r);
+      if (r.dropped && r.is_np()) reserved.delete(key(r.rid, r.tag));
+    end
+  endtask
+
+  // Watches rx_ready stalls and the reset edges
+  task rx_watch();
+    longint stall = 0;
+    bit was_reset = 1;
+    bit opened = 0;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        if (!was_reset) flush_for_reset();
+        was_reset = 1;
+        opened = 0;
+        stall = 0;
+        continue;
+      end
+      if (was_reset) reset_release = vif.cycle;
+      was_reset = 0;
+
+      // The first rise of rx_ready ends the reset hold, which has its own limit
+      if (!opened) begin
+        if (!vif.rx_ready) continue;
+        opened = 1;
+        if (vif.cycle - reset_release > reset_hold_max) reset_hold_max = vif.cycle - reset_release;
+        if (vif.cycle - reset_release > reset_hold_limit)
+          fail($sformatf("rx_ready first high %0d cycles after reset", vif.cycle - reset_release));
+      end
+      if (vif.rx_valid && !vif.rx_ready) stall++;
+      else stall = 0;
+      if (stall > rx_stall_max) rx_stall_max = stall;
+      if (stall == 9) fail("rx_ready low for more than 8 cycles with a beat waiting");
+    end
+  endtask
+
+  // CREDITS
+  function int required(cm_tx_tlp t, output int header_kind);
+    int data_credits = t.has_data() ? (t.len() + 3) / 4 : 0;
+    if (t.is_cpl()) header_kind = CRED_CPLH;
+    else if (t.has_data() || t.typ() [4:3] == 2'b10) header_kind = CRED_PH;
+    else header_kind = CRED_NPH;
+    return data_credits;
+  endfunction
+
+  function bit fits(int kind, int amount);
+    int m = modulus(kind);
+    if (credit_inf[kind] || amount == 0) return 1;
+    return ((limit[kind] - (consumed[kind] + amount)) % m + m) % m <= m / 2;
+  endfunction
+
+  function void consume(int kind, int amount);
+    cm_credit_return c;
+    if (amount == 0) return;
+    consumed[kind] = (consumed[kind] + amount) % modulus(kind);
+    if (credit_inf[kind]) return;
+    c = new();
+    c.due = vif.cycle + $urandom_range(return_max, return_min);
+    c.kind = kind;
+    c.amount = amount;
+    returns.push_back(c);
+  endfunction
+
+  task credit_loop();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        for (int k = 0; k < 6; k++) begin
+          limit[k] = credit_init[k] % modulus(k);
+          consumed[k] = 0;
+        end
+        returns.delete();
+        drive_limits();
+        continue;
+      end
+      for (int i = returns.size() - 1; i >= 0; i--) begin
+        if (returns[i].due <= vif.cycle) begin
+          limit[returns[i].kind] = (limit[returns[i].kind] + returns[i].amount) %
+              modulus(returns[i].kind);
+          returns.delete(i);
+        end
+      end
+      drive_limits();
+    end
+  endtask
+
+  // TX
+  task tx_loop();
+    cm_tx_tlp t;
+    int       dw_left;
+    bit       presented;
+    longint   first_cycle;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        t = null;
+        presented = 0;
+        vif.tx_ready <= 0;
+        continue;
+      end
+      vif.tx_ready <= $urandom_range(99) < tx_ready_pct;
+      if (t == null && vif.tx_valid && vif.tx_sop && !presented) begin
+        cm_tx_tlp probe = new();
+        int header_kind;
+        int data_credits;
+        presented   = 1;
+        first_cycle = vif.cycle;
+        for (int w = 0; w < 4; w++) probe.hdr[w] = vif.tx_data[32*w+:32];
+        data_credits = required(probe, header_kind);
+        if (!fits(header_kind, 1) || !fits(header_kind + 1, data_credits))
+          fail($sformatf("TLP %h started beyond its credit limit", probe.hdr[0]));
+      end
+      if (!(vif.tx_valid && vif.tx_ready)) continue;
+      if (t == null) begin
+        int header_kind;
+        int data_credits;
+        if (!vif.tx_sop) begin
+          fail("TX beat without tx_sop outside a TLP");
+          continue;
+        end
+        t = new();
+        for (int w = 0; w < 4; w++) t.hdr[w] = vif.tx_data[32*w+:32];
+        t.first_cycle = presented ? first_cycle : vif.cycle;
+        t.sop_cycle = vif.cycle;
+        presented = 0;
+        if (!t.four_dw() && t.hdr[3] != 0) fail("3-DW header with bits 127:96 set");
+        data_credits = required(t, header_kind);
+        consume(header_kind, 1);
+        consume(header_kind + 1, data_credits);
+        dw_left = t.has_data() ? t.len() : 0;
+        if (dw_left == 0) begin
+          if (!vif.tx_eop) fail("TLP without data lacks tx_eop on its header beat");
+          tx_done(t);
+          t = null;
+        end else if (vif.tx_eop) begin
+          fail("tx_eop on the header beat of a TLP with data");
+          t = null;
+        end
+        continue;
+      end
+      if (vif.tx_sop) fail("tx_sop inside a TLP");
+      for (int w = 0; w < 4; w++) begin
+        if (dw_left > 0) begin
+          t.payload.push_back(vif.tx_data[32*w+:32]);
+          dw_left--;
+        end else if (vif.tx_data[32*w+:32] != 0) fail("unused DW of the last TX beat not zero");
+      end
+      if ((dw_left == 0) != vif.tx_eop) fail("tx_eop does not match the TLP length");
+      if (dw_left == 0 || vif.tx_eop) begin
+        tx_done(t);
+        t = null;
+      end
+    end
+  endtask
+
+  function void tx_done(cm_tx_tlp t);
+    if (t.is_cpl()) check_cpl(t);
+    else if (!other_tlps_allowed) fail($sformatf("unexpected TLP on TX, DW0 %h", t.hdr[0]));
+  endfunction
+
+  // COMPLETION CHECKS
+  function void check_cpl(cm_tx_tlp t);
+    bit [25:0] k = key(t.cpl_rid(), t.tag());
+    cm_expect e;
+    cm_req r;
+    string what;
+    if (!outstanding.exists(k)) begin
+      fail($sformatf(
+           "unsolicited or duplicate completion, RID %h tag %0d status %0d",
+           t.cpl_rid(),
+           t.tag(),
+           t.cpl_status()
+           ));
+      return;
+    end
+    e = outstanding[k];
+    r = e.req;
+    outstanding.delete(k);
+    reserved.delete(k);
+    cpls_checked++;
+    what = r.describe();
+    if (t.fmt() != (e.with_data ? CM_FMT_3DW_D : CM_FMT_3DW))
+      fail($sformatf("%s: completion Fmt %0b", what, t.fmt()));
+    if (t.cpl_status() != e.status)
+      fail($sformatf("%s: status %0d, expected %0d", what, t.cpl_status(), e.status));
+    if (t.hdr[1][12]) fail($sformatf("%s: BCM set", what));
+    if (e.check_cid && t.cpl_cid() != e.cid)
+      fail($sformatf("%s: completer ID %h, expected %h", what, t.cpl_cid(), e.cid));
+    if (t.tc() != r.tc || t.attr() != r.attr)
+      fail($sformatf("%s: TC %0d attr %0b, expected %0d %0b", what, t.tc(), t.attr(), r.tc, r.attr
+           ));
+    if (t.hdr[0][17:14] != 0 || t.hdr[0][11:10] != 0)
+      fail($sformatf("%s: LN/TH/TD/EP/AT set in DW0 %h", what, t.hdr[0]));
+    if (e.check_bc_la && (t.cpl_bc() != e.bc || t.cpl_la() != e.la))
+      fail($sformatf(
+           "%s: byte count %0d lower address %h, expected %0d %h",
+           what,
+           t.cpl_bc(),
+           t.cpl_la(),
+           e.bc,
+           e.la
+           ));
+    r.done = 1;
+    if (!e.with_data) begin
+      if (t.hdr[0][9:0] != 0) fail($sformatf("%s: Cpl with Length %0d", what, t.hdr[0][9:0]));
+      return;
+    end
+    if (t.payload.size() > 0) r.first_dw = t.payload[0];
+    if (t.len() != r.len) begin
+      fail($sformatf("%s: CplD of %0d DW", what, t.len()));
+      return;
+    end
+    if (e.window) check_window(e, t);
+    else check_register(e, t);
+  endfunction
+
+  function void check_register(cm_expect e, cm_tx_tlp t);
+    for (int w = 0; w < 2 && w < t.payload.size(); w++) begin
+      if ((t.payload[w] & e.reg_mask[w]) != (e.reg_value[w] & e.reg_mask[w]))
+        fail($sformatf(
+             "%s: DW%0d reads %h, expected %h under mask %h",
+             e.req.describe(),
+             w,
+             t.payload[w],
+             e.reg_value[w],
+             e.reg_mask[w]
+             ));
+      if (e.reg_max[w] >= 0 && t.payload[w] > e.reg_max[w])
+        fail($sformatf(
+             "%s: DW%0d reads %0d, above %0d", e.req.describe(), w, t.payload[w], e.reg_max[w]));
+    end
+    reg_reads_checked++;
+  endfunction
+
+  function void check_window(cm_expect e, cm_tx_tlp t);
+    cm_req r = e.req;
+    bit [31:0] h = t.payload[0];
+    int bytes = h[7:0];
+    bit busy = h[CM_EH_BUSY];
+    bit expired = h[CM_EH_EXPIRED];
+    longint latency = t.first_cycle - r.arrival;
+    string what = r.describe();
+    string hex = "";
+
+    window_cpls++;
+    r.header_dw = h;
+    if (latency > window_latency_max) window_latency_max = latency;
+    if (t.sop_cycle - r.arrival > window_latency_accept_max)
+      window_latency_accept_max = t.sop_cycle - r.arrival;
+    if (latency > latency_bound)
+      fail($sformatf("%s: first completion beat %0d cycles after arrival", what, latency));
+    if (bytes % 4 != 0 || bytes > 4 * (r.len - 1))
+      fail($sformatf("%s: %0d valid bytes in a %0d-DW completion", what, bytes, r.len));
+    if (h[31:20] != 0) fail($sformatf("%s: reserved header bits set, %h", what, h));
+    if (h[CM_EH_RESET]) fail($sformatf("%s: reset flag without FLR", what));
+    for (int s = 0; s < CM_NSRC; s++)
+    if (silent_sources[s] && h[CM_EH_STATE_LO+2*s+:2] != CM_SRC_STARTUP)
+      fail($sformatf("%s: silent source %0d in state %0d", what, s, h[CM_EH_STATE_LO+2*s+:2]));
+    if (busy) begin
+      busy_seen++;
+      if (r.len == 1 || bytes != 0 || expired)
+        fail($sformatf("%s: busy completion with header %h", what, h));
+      if (e.held_func < e.limit_low && e.held_all < CM_HRT_ENTRIES)
+        fail($sformatf(
+             "%s: busy with %0d of the function's and %0d of all reads waiting, limit %0d",
+             what,
+             e.held_func,
+             e.held_all,
+             e.limit_low
+             ));
+    end
+    if (expired) begin
+      expired_seen++;
+      if (r.len == 1) fail($sformatf("%s: header-only read expired", what));
+      if (latency < CM_HRT_DEADLINE) fail($sformatf("%s: expired after %0d cycles", what, latency));
+    end
+    if (r.len == 1 && bytes != 0) fail($sformatf("%s: header-only read with data", what));
+    if (bytes > 0 && !h[CM_EH_CND_OK])
+      fail($sformatf("%s: data while the conditioner is not delivering", what));
+    for (int w = 1 + bytes / 4; w < r.len; w++)
+    if (t.payload[w] != 0) fail($sformatf("%s: fill DW%0d is %h", what, w, t.payload[w]));
+    for (int w = 1; w <= bytes / 4; w++)
+    for (int b = 0; b < 4; b++) hex = {hex, $sformatf("%02h", t.payload[w][8*b+:8])};
+    window_bytes += bytes;
+    $fdisplay(entropy_fd, "E %0d %0d %0d %0d %0d %h %s", r.epoch, r.func, r.arrival, t.first_cycle,
+              r.len, h, bytes > 0 ? hex : "-");
+    ref_model.window_done(e, busy, expired, bytes / 4);
+  endfunction
+
+  // ERROR PORT
+  task err_loop();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.err_ready <= 0;
+        continue;
+      end
+      vif.err_ready <= $urandom_range(99) < err_ready_pct;
+      if (vif.err_valid && vif.err_ready) check_err();
+    end
+  endtask
+
+  function void check_err();
+    int func = vif.err_func;
+    int kind = vif.err_type;
+    if (vif.err_overflow) begin
+      bit found = 0;
+      err_overflow_records++;
+      ref_model.ovf_records++;
+      ref_model.err_records++;
+      if (vif.err_hdr_valid) fail("overflow record with a header");
+      foreach (err_pending[i])
+      if (err_pending[i].err_type == kind &&
+            (err_pending[i].func == func || err_pending[i].alt_func == func))
+        found = 1;
+      if (!found)
+        fail($sformatf("overflow record for function %0d type %0d with no error", func, kind));
+      err_overflowed[func*8+kind] = 1;
+      return;
+    end
+    ref_model.err_records++;
+    foreach (err_pending[i]) begin
+      cm_err_exp x = err_pending[i];
+      if (x.err_type == kind && (x.func == func || x.alt_func == func) && vif.err_hdr_valid &&
+          vif.err_hdr == x.hdr) begin
+        err_pending.delete(i);
+        err_exact++;
+        if (func != x.func) err_alt_func++;
+        return;
+      end
+    end
+    fail($sformatf(
+         "unexpected error record: function %0d type %0d header valid %0d header %h",
+         func,
+         kind,
+         vif.err_hdr_valid,
+         vif.err_hdr
+         ));
+  endfunction
+
+  // END OF TEST
+  function void final_checks();
+    foreach (outstanding[k]) fail($sformatf("no completion for %s", outstanding[k].req.describe()));
+    foreach (err_pending[i]) begin
+      cm_err_exp x = err_pending[i];
+      if (!err_overflowed.exists(
+              x.func * 8 + x.err_type
+          ) && !(x.alt_func >= 0 && err_overflowed.exists(
+              x.alt_func * 8 + x.err_type
+          )))
+        fail($sformatf("no error record (type %0d) for %s", x.err_type, x.req.describe()));
+    end
+    $fclose(entropy_fd);
+  endfunction
+
+  function void summary();
+    $display("controller: %0d TLPs sent, %0d completions checked (%0d window, %0d register)",
+             tlps_sent, cpls_checked, window_cpls, reg_reads_checked);
+    $display(
+        "controller: %0d entropy bytes, %0d busy, %0d expired, %0d NP TLPs after rx_np_ok fell",
+        window_bytes, busy_seen, expired_seen, np_in_allowance);
+    $display("controller: window latency max %0d cycles to first beat presented, %0d to accepted",
+             window_latency_max, window_latency_accept_max);
+    $display(
+        "controller: %0d error records matched (%0d against the PF for a missing function), %0d overflow records, rx stall max %0d",
+        err_exact, err_alt_func, err_overflow_records, rx_stall_max);
+    $display(
+        "controller: %0d reads lost at reset, rx_ready up %0d cycles after reset, %0d mismatches",
+        lost_at_reset, reset_hold_max, errors);
+  endfunction
+endclass

@@ -1,0 +1,331 @@
+class cm_expect;
+  cm_req         req;
+  bit            np;
+  bit     [ 2:0] status;
+  bit            with_data;
+  bit            check_bc_la;
+  bit     [11:0] bc;
+  bit     [ 6:0] la;
+  bit            check_cid;
+  bit     [15:0] cid;
+
+  // Entropy-window read
+  bit            window;
+  int            held_func;  // held-capable reads of the function outstanding at arrival
+  int            held_all;
+  int            limit_low;
+
+  // Register read, per DW: checked bits, value, upper bound (-1 for none)
+  bit     [31:0] reg_mask                                                                [2];
+  bit     [31:0] reg_value                                                               [2];
+  longint        reg_max                                                                 [2];
+endclass
+
+class cm_err_exp;
+  cm_req         req;
+  int            func;
+  int            alt_func;  // also accepted, -1 for none
+  int            err_type;
+  bit    [127:0] hdr;
+endclass
+
+class cm_ref_model;
+  // SIDEBAND
+  bit [15:0] pf_rid;
+  bit [15:0] first_vf_offset;
+  bit [15:0] vf_stride;
+  bit vf_enable;
+  int num_vfs;
+
+  // REGISTERS
+  bit [31:0] pool_cfg[CM_NFUNC];
+  bit [31:0] hrt_cfg[CM_NFUNC];
+  bit [31:0] hrt_cfg_prev[CM_NFUNC];
+
+  // TRAFFIC SEEN SINCE RESET
+  int held_func[CM_NFUNC];  // window reads of 2 DW or more awaiting completion
+  int held_all;
+  int window_reads[CM_NFUNC];  // window reads accepted
+  int window_cpls[CM_NFUNC];  // window completions seen
+  int busy_cpls[CM_NFUNC];
+  int expired_cpls;
+  int words_seen[CM_NFUNC];
+  int err_records;
+  int ovf_records;
+  bit quiescent;  // nothing in flight, so counters are exact
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    for (int f = 0; f < CM_NFUNC; f++) begin
+      pool_cfg[f]     = 32'h4008;
+      hrt_cfg[f]      = CM_HRT_LIMIT_DEF;
+      hrt_cfg_prev[f] = CM_HRT_LIMIT_DEF;
+      held_func[f]    = 0;
+      window_reads[f] = 0;
+      window_cpls[f]  = 0;
+      busy_cpls[f]    = 0;
+      words_seen[f]   = 0;
+    end
+    held_all     = 0;
+    expired_cpls = 0;
+    err_records  = 0;
+    ovf_records  = 0;
+  endfunction
+
+  function bit [15:0] rid_of(int f);
+    if (f == 0) return pf_rid;
+    return pf_rid + first_vf_offset + 16'(f - 1) * vf_stride;
+  endfunction
+
+  function bit exists(int f);
+    if (f == 0) return 1;
+    return f <= CM_NVF && vf_enable && f <= num_vfs;
+  endfunction
+
+  function bit [15:0] offset_of(int f, bit [63:0] addr);
+    return (f == 0) ? addr[15:0] : {2'b00, addr[13:0]};
+  endfunction
+
+  // MAP
+  function bit mapped(int f, bit [15:0] off);
+    if (off < 16'h0020) return 1;
+    if (off >= 16'h0100 && off <= 16'h012C) return f != 0;
+    if (off >= 16'h1000 && off < 16'h2000) return 1;
+    if (off >= 16'h2000 && off < 16'h2020) return 1;
+    if (off >= 16'h3000 && off < 16'h3008) return 1;
+    if (f != 0) return 0;
+    if (off >= 16'h4000 && off <= 16'h400C) return 1;
+    if (off >= 16'h4400 && off <= 16'h4408) return 1;
+    if (off >= 16'h4410 && off <= 16'h444C) return 1;
+    if (off >= 16'h4500 && off <= 16'h450C) return 1;
+    if (off >= 16'h4600 && off <= 16'h4608) return 1;
+    if (off >= CM_POOL_CFG && off <= CM_POOL_CFG + 4 * CM_NVF) return 1;
+    if (off >= CM_HRT_CFG && off <= CM_HRT_CFG + 4 * CM_NVF) return 1;
+    if (off == CM_HRT_BUSY || off == CM_HRT_EXPIRED || off == CM_ATC_TIMEOUT) return 1;
+    return 0;
+  endfunction
+
+  // REGISTER READS
+  function void reg_expect(int f, bit [15:0] off, output bit [31:0] mask, output bit [31:0] value,
+                           output longint max);
+    mask  = 0;
+    value = 0;
+    max   = -1;
+    case (off)
+      CM_FN_ID: begin
+        mask  = 32'hFFFF_FFFF;
+        value = {rid_of(f), 10'd0, 6'(f)};
+      end
+      CM_FN_LEVEL: begin
+        mask = 32'hFFFF_FC00;
+        max  = CM_POOL_WORDS;
+      end
+      CM_FN_DED: mask = 32'hFFFF_FFFF;
+      CM_FN_HEALTH: mask = 32'hFFFF_FF00;
+      CM_FN_READS: max = window_reads[f];
+      CM_FN_BUSY: max = window_reads[f];
+      CM_FN_HELD: begin
+        mask = 32'hFFFF_FFF0;
+        max  = CM_HRT_LIMIT_MAX;
+      end
+      CM_FN_WORDS: ;
+      default: ;
+    endcase
+    if (quiescent) exact_counter(f, off, mask, value, max);
+    if (f != 0) return;
+    if (off >= CM_POOL_CFG && off <= CM_POOL_CFG + 4 * CM_NVF) begin
+      mask  = 32'hFFFF_FFFF;
+      value = pool_cfg[(off-CM_POOL_CFG)/4];
+    end else if (off >= CM_HRT_CFG && off <= CM_HRT_CFG + 4 * CM_NVF) begin
+      mask  = 32'hFFFF_FFFF;
+      value = hrt_cfg[(off-CM_HRT_CFG)/4];
+    end else begin
+      case (off)
+        CM_GLB_ID: begin
+          mask  = 32'hFFFF_FFFF;
+          value = CM_GLB_ID_VALUE;
+        end
+        CM_GLB_VF: begin
+          mask  = 32'hFFFF_FFFF;
+          value = {22'd0, 1'b0, vf_enable, 2'b00, 6'(num_vfs)};
+        end
+        CM_SRC_CTRL, CM_CND_CTRL: mask = 32'hFFFF_FFFF;
+        CM_SRC_STATE: mask = 32'hFFFF_FF00;
+        CM_SRC_EVENT: mask = 32'hFFFF_FFF0;
+        CM_CND_STATUS: mask = 32'hFFFF_FFF0;
+        CM_POOL_ZERO: mask = 32'hFFFE_FCC0;
+        CM_POOL_DED: mask = 32'hFFFF_FFFF;
+        CM_ATC_TIMEOUT: begin
+          mask  = 32'hFFFF_FFFF;
+          value = 32'h8000;
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  function void exact_counter(int f, bit [15:0] off, inout bit [31:0] mask, inout bit [31:0] value,
+                              inout longint max);
+    int total_busy = 0;
+    int hit = 1;
+    foreach (busy_cpls[g]) total_busy += busy_cpls[g];
+    case (off)
+      CM_FN_READS: value = window_cpls[f];
+      CM_FN_BUSY: value = busy_cpls[f];
+      CM_FN_WORDS: value = words_seen[f];
+      CM_FN_HELD: value = 0;
+      default: hit = 0;
+    endcase
+    if (f == 0 && !hit) begin
+      hit = 1;
+      case (off)
+        CM_HRT_BUSY: value = total_busy;
+        CM_HRT_EXPIRED: value = expired_cpls;
+        CM_GLB_ERR_SENT: value = err_records;
+        CM_GLB_ERR_OVF: value = ovf_records;
+        default: hit = 0;
+      endcase
+    end
+    if (hit) begin
+      mask = 32'hFFFF_FFFF;
+      max  = -1;
+    end
+  endfunction
+
+  // REGISTER WRITES
+  function bit [31:0] merge(bit [31:0] old, bit [31:0] data, bit [3:0] be);
+    for (int b = 0; b < 4; b++) if (be[b]) old[8*b+:8] = data[8*b+:8];
+    return old;
+  endfunction
+
+  function int clamp(int value, int low, int high);
+    return value < low ? low : value > high ? high : value;
+  endfunction
+
+  function void reg_write(int f, bit [15:0] off, bit [31:0] data, bit [3:0] be);
+    bit [31:0] merged;
+    int index;
+    if (f != 0) return;
+    if (off >= CM_POOL_CFG && off <= CM_POOL_CFG + 4 * CM_NVF) begin
+      index = (off - CM_POOL_CFG) / 4;
+      merged = merge(pool_cfg[index], data, be);
+      pool_cfg[index] = {
+        17'd0,
+        7'(clamp(merged[14:8], CM_CAP_MIN, CM_CAP_MAX)),
+        4'd0,
+        4'(clamp(merged[3:0], CM_WEIGHT_MIN, CM_WEIGHT_MAX))
+      };
+    end else if (off >= CM_HRT_CFG && off <= CM_HRT_CFG + 4 * CM_NVF) begin
+      index = (off - CM_HRT_CFG) / 4;
+      merged = merge(hrt_cfg[index], data, be);
+      hrt_cfg_prev[index] = hrt_cfg[index];
+      hrt_cfg[index] = clamp(merged[3:0], CM_HRT_LIMIT_MIN, CM_HRT_LIMIT_MAX);
+    end
+  endfunction
+
+  // PREDICTION AT ARRIVAL
+  // Byte enables may have holes only in 1-DW and QW-aligned 2-DW requests
+  function bit bad_byte_enables(cm_req r);
+    if (r.len == 1) return r.lbe != 0;
+    if (r.fbe == 0 || r.lbe == 0) return 1;
+    if (r.len == 2 && !r.addr[2]) return 0;
+    return !(r.fbe inside {4'b1111, 4'b1110, 4'b1100, 4'b1000}) ||
+        !(r.lbe inside {4'b0001, 4'b0011, 4'b0111, 4'b1111});
+  endfunction
+
+  function cm_expect accept(cm_req r, ref cm_err_exp errors[$]);
+    cm_expect e = new();
+    bit mem;
+    bit [15:0] off;
+    int region;
+    int err_type;
+    int alt_func;
+
+    e.req = r;
+    e.np = r.is_np();
+    e.check_cid = exists(r.func);
+    e.cid = rid_of(r.func);
+    mem = r.kind == REQ_MRD || r.kind == REQ_MWR;
+    off = offset_of(r.func, r.addr);
+    region = off[15:12];
+    e.bc = r.byte_count();
+    e.la = cm_lower_addr(r.addr, r.fbe);
+    e.check_bc_la = mem;
+    err_type = -1;
+    alt_func = -1;
+
+    // Checks in the order of the error table
+    if (r.kind == REQ_PREFIX || (r.has_data() && r.extra_beats != 0)) err_type = CM_ERR_MALFORMED;
+    else if (mem && (r.addr[11:0] + r.len * 4 > 4096)) err_type = CM_ERR_MALFORMED;
+    else if (mem && bad_byte_enables(r)) err_type = CM_ERR_MALFORMED;
+    else if (r.ep) err_type = CM_ERR_POISONED;
+    else if (!mem && !(r.kind == REQ_MSG && r.msg_code == CM_MSG_INV_REQ)) err_type = CM_ERR_UR;
+    else if (!exists(r.func)) begin
+      err_type = CM_ERR_UR;
+      alt_func = 0;
+    end else if (!mapped(r.func, off)) err_type = CM_ERR_UR;
+    else if (region == 1 && (r.kind == REQ_MWR || r.len > CM_RD_MAX_DW)) err_type = CM_ERR_CA;
+    else if ((region == 2 || region == 3) && !(r.len == 1 ||
+                                                (r.len == 2 && r.fbe == 4'hF && r.lbe == 4'hF)))
+      err_type = CM_ERR_CA;
+    else if ((region == 0 || region >= 4) && r.len > 2) err_type = CM_ERR_CA;
+
+    if (err_type == CM_ERR_MALFORMED) e.check_bc_la = 0;
+    if (err_type >= 0) begin
+      cm_err_exp x = new();
+      x.req = r;
+      x.func = r.func;
+      x.alt_func = alt_func;
+      x.err_type = err_type;
+      x.hdr = r.header();
+      errors.push_back(x);
+      e.status = (err_type == CM_ERR_CA) ? CM_CPL_CA : CM_CPL_UR;
+      e.with_data = 0;
+      return e;
+    end
+
+    // Accepted requests
+    e.status = CM_CPL_SC;
+    if (r.kind == REQ_MWR) begin
+      reg_write(r.func, off, r.data[0], r.fbe);
+      if (r.len == 2) reg_write(r.func, off + 4, r.data[1], r.lbe);
+      return e;
+    end
+    e.with_data = 1;
+    if (region == 1) begin
+      e.window = 1;
+      e.held_func = held_func[r.func];
+      e.held_all = held_all;
+      e.limit_low = hrt_cfg[r.func] < hrt_cfg_prev[r.func] ? hrt_cfg[r.func] : hrt_cfg_prev[r.func];
+      window_reads[r.func]++;
+      if (r.len >= 2) begin
+        held_func[r.func]++;
+        held_all++;
+      end
+      return e;
+    end
+    for (int w = 0; w < 2; w++) begin
+      e.reg_mask[w] = 0;
+      e.reg_max[w]  = -1;
+      if (w < r.len && (region == 0 || region >= 4))
+        reg_expect(r.func, off + 16'(4 * w), e.reg_mask[w], e.reg_value[w], e.reg_max[w]);
+    end
+    return e;
+  endfunction
+
+  // A window completion left on TX
+  function void window_done(cm_expect e, bit busy, bit expired, int words);
+    int f = e.req.func;
+    window_cpls[f]++;
+    if (busy) busy_cpls[f]++;
+    if (expired) expired_cpls++;
+    words_seen[f] += words;
+    if (e.req.len >= 2) begin
+      held_func[f]--;
+      held_all--;
+    end
+  endfunction
+endclass

@@ -1,0 +1,39 @@
+TB_TOP_FILES := rtl/cm_top_sim.f dv/tb/top/tb.f
+TB_TOP_CHECK := python3 $(ROOT)/dv/scripts/check_entropy.py
+
+TESTS += top_first_proof
+top_first_proof.files := $(TB_TOP_FILES)
+top_first_proof.top := tb_top
+top_first_proof.seed := 11
+top_first_proof.args := +TEST=first_proof +BLOCKS=20 +MAX_CYCLES=120000
+top_first_proof.post := $(TB_TOP_CHECK) --min-blocks 20
+
+TESTS += top_random_all_s1
+top_random_all_s1.files := $(TB_TOP_FILES)
+top_random_all_s1.top := tb_top
+top_random_all_s1.seed := 1
+top_random_all_s1.random_init := cm_top
+top_random_all_s1.args := +TEST=random_all +RUN_CYCLES=40000 +MAX_CYCLES=120000
+top_random_all_s1.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_random_all_s2
+top_random_all_s2.files := $(TB_TOP_FILES)
+top_random_all_s2.top := tb_top
+top_random_all_s2.seed := 2
+top_random_all_s2.random_init := cm_top
+top_random_all_s2.args := +TEST=random_all +RUN_CYCLES=40000 +MAX_CYCLES=120000
+top_random_all_s2.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_reset_mid_traffic
+top_reset_mid_traffic.files := $(TB_TOP_FILES)
+top_reset_mid_traffic.top := tb_top
+top_reset_mid_traffic.seed := 7
+top_reset_mid_traffic.args := +TEST=reset_mid_traffic +MAX_CYCLES=120000
+top_reset_mid_traffic.post := $(TB_TOP_CHECK) --min-blocks 8 --epochs 2
+
+TESTS += top_read_bound
+top_read_bound.files := $(TB_TOP_FILES)
+top_read_bound.top := tb_top
+top_read_bound.seed := 5
+top_read_bound.args := +TEST=read_bound +MAX_CYCLES=40000
+top_read_bound.post := $(TB_TOP_CHECK) --expect-none
