@@ -599,7 +599,11 @@ followed by the valid data words and then zero fill.
   busy or not.
 - Arrival is the cycle the read's header beat is accepted on RX. The first
   beat of its completion leaves on TX at most 2,000 cycles later, under any
-  load and with the controller returning completion credits.
+  request load, while the controller grants at least 8 completion header
+  credits and returns each within 64 cycles (a Root Port advertises
+  infinite completion credits, which meets this). Completion credits held
+  back longer than that delay every completion, and the bound then no
+  longer holds.
 
 Words are delivered in pool order. A word read with a double error is
 dropped, and the read packs the words that remain, so its valid byte count
@@ -840,6 +844,10 @@ reported once.
   bus tells whether a register offset is mapped.
 - A 2-DW register access with a DW that no unit owns is unmapped. The DW
   that is owned is still written.
+- Byte enables may have holes only in a 1-DW request and in a 2-DW request
+  aligned to a QW. Other holes are malformed.
+- The function of an error record is ``rx_func``, also for a function that
+  does not exist.
 - A non-posted request that is not a memory read (I/O, configuration,
   atomics, locked reads) gets a Cpl UR with byte count 4 and lower address 0.
 - A TLP with a prefix cannot be parsed. It is dropped, with no completion,
