@@ -505,7 +505,8 @@ PF global registers
      - CND_DIGESTS
      - RO
      - 0
-     - digests handed to the pools
+     - digests taken by the pool manager, including one still waiting there
+       for an eligible function
    * - 0x450C
      - CND_QDROPS
      - RO
@@ -791,7 +792,11 @@ Resets
    * - FLR of the PF, or VF Enable falling
      - The FLR of every VF runs as well. The PF's ``flr_done`` waits for all
        of them, and requests to a VF are answered with UR until its reset
-       ends.
+       ends. After VF Enable falls, GLB_VF bit 9 clears within 4,000
+       cycles. A PF FLR also returns the global registers of the pool
+       manager, the tracker and function control to reset values. The
+       sources and the conditioner serve every function and are left
+       running, with their registers.
    * - PF zeroize (POOL_ZERO)
      - The chosen pools are emptied and swept as described under "Pool
        manager". Nothing else changes.
@@ -830,7 +835,7 @@ reported once.
    * - function that does not exist or is in FLR
      - Cpl UR
      - dropped
-     - unsupported request
+     - unsupported request of that function
    * - access rule broken
      - Cpl CA
      - dropped

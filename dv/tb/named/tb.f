@@ -1,0 +1,7 @@
++incdir+../../../rtl/include
++incdir+../../models
++incdir+../top
+../../models/cm_top_if.sv
+../../models/cm_dv_pkg.sv
+../../checkers/cm_top_chk.sv
+tb_named.sv
