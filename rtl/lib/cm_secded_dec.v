@@ -6,24 +6,6 @@ module cm_secded_dec (
     output wire        double   // uncorrectable, data not valid
 );
 
-  function [31:0] check_mask;
-    input integer bit_index;
-    integer position;
-    integer n;
-    begin
-      check_mask = 32'd0;
-      n = 0;
-      for (position = 3; position < 39; position = position + 1) begin
-        if ((position & (position - 1)) != 0) begin
-          if (((position >> bit_index) & 1) != 0) begin
-            check_mask[n] = 1'b1;
-          end
-          n = n + 1;
-        end
-      end
-    end
-  endfunction
-
   function [5:0] data_position;
     input integer index;
     integer position;
@@ -42,25 +24,23 @@ module cm_secded_dec (
     end
   endfunction
 
-  localparam [31:0] MASK0 = check_mask(0);
-  localparam [31:0] MASK1 = check_mask(1);
-  localparam [31:0] MASK2 = check_mask(2);
-  localparam [31:0] MASK3 = check_mask(3);
-  localparam [31:0] MASK4 = check_mask(4);
-  localparam [31:0] MASK5 = check_mask(5);
   localparam [5:0] LAST_POSITION = 6'd38;
 
   wire [31:0] stored = code[31:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [38:0] recoded;  // only its Hamming check bits are compared
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ 5:0] syndrome;
   wire        parity = ^code;
   wire [31:0] flip;
 
-  assign syndrome[0] = ^(stored & MASK0) ^ code[32];
-  assign syndrome[1] = ^(stored & MASK1) ^ code[33];
-  assign syndrome[2] = ^(stored & MASK2) ^ code[34];
-  assign syndrome[3] = ^(stored & MASK3) ^ code[35];
-  assign syndrome[4] = ^(stored & MASK4) ^ code[36];
-  assign syndrome[5] = ^(stored & MASK5) ^ code[37];
+  // Syndrome from the check bits the stored data would have
+  cm_secded_enc u_recode (
+      .data(stored),
+      .code(recoded)
+  );
+
+  assign syndrome = recoded[37:32] ^ code[37:32];
 
   genvar i;
   generate
