@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
 # Runs the named tests in parallel and prints one line per test and a total.
-# Tests listed in dv/known_failures.txt may fail without failing the suite.
+# Tests listed under "Failing tests" in the known-issues document may fail
+# without failing the suite.
 set -u
 jobs=$1
 shift
 root=$(cd "$(dirname "$0")/.." && pwd)
 logs=$root/build/logs
 mkdir -p "$logs"
-known=$(grep -v '^#' "$root/dv/known_failures.txt" 2>/dev/null | awk '{print $1}')
+known=$(awk '/^Failing tests/ {on = 1; next} /^[A-Za-z]/ && on && !/^-/ {on = 0}
+  on && /^- ``[a-z0-9_]+``/ {gsub(/^- ``|``.*$/, ""); print}' "$root/doc/known_issues.rst")
 
 run_one() {
   local t=$1

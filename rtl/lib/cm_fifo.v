@@ -12,16 +12,16 @@ module cm_fifo #(
     output wire [WIDTH-1:0] pop_data,
     output wire             full,
     output wire             empty,
-    output wire [   AW:0]   count
+    output wire [     AW:0] count
 );
 
-  reg [WIDTH-1:0] mem_q     [0:DEPTH-1];
-  reg [   AW-1:0] wr_ptr_q;
-  reg [   AW-1:0] rd_ptr_q;
-  reg [     AW:0] count_q;
+  reg  [WIDTH-1:0] mem_q                   [0:DEPTH-1];
+  reg  [   AW-1:0] wr_ptr_q;
+  reg  [   AW-1:0] rd_ptr_q;
+  reg  [     AW:0] count_q;
 
-  wire do_push = push && !full;
-  wire do_pop = pop && !empty;
+  wire             do_push = push && !full;
+  wire             do_pop = pop && !empty;
 
   // POINTERS
   always @(posedge clk or negedge rst_n) begin
