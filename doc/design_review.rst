@@ -1,0 +1,243 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. A second review of the plan followed, and writing the specification
+and the units found more. Each finding below was fixed in the plan, the
+specification or the RTL as stated, or is listed as open in the known-issues
+document.
+
+Severity is serious for corruption, lost or repeated entropy, a hang or a
+missed target, and minor otherwise. A test named here is a make test
+(``make test-<name>``). Units that are not built yet carry their case in the
+test plan instead.
+
+Plan review
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 30 15
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - A ring write numbered before TX takes it is dropped by FLR, ring
+       shutdown or bus mastering off, and an invalidation waits for that
+       number forever. Numbering at hand-off instead lets a write that read
+       its translation before the invalidation leave after its completion.
+     - serious
+     - The final lookup numbers the write, the DMA engine reports the oldest
+       number in flight, and a number retires when TX takes the write or it
+       is dropped.
+     - protocol models (``make model``); ring tests in the test plan
+   * - DR2
+     - A translation request times out, its tag is reused for another page,
+       and the late completion is installed for the new page.
+     - serious
+     - Tags carry a generation, a timed-out slot waits for its late
+       completion or a second interval, and a mismatched completion is
+       discarded and reported.
+     - protocol models; test plan
+   * - DR3
+     - A window fails on its last sample while its digest waits in a
+       context, and a PF recover clears the flag before the digest leaves.
+     - serious
+     - The flag is copied into the context when the last compression ends,
+       a tag slot is not reused while its digest is live, and recover never
+       touches a window already handed over.
+     - named_dr3_last_sample, cnd_quar, sfe_recover
+   * - DR4
+     - With a backlog, a context takes block 1 of a window while its block 0
+       is still in the other context and loads the previous midstate.
+     - serious
+     - Midstate valid flag per source, block 1 eligible only after its
+       block 0 finished, oldest eligible block first.
+     - cnd_backlog
+   * - DR5
+     - If the level rises at the grant, a woken read fetches words not yet
+       written; if it rises per word, back-to-back picks overfill a pool.
+     - serious
+     - Pending refill counts, eligibility on level plus pending, and the
+       level raised after the eighth write commits.
+     - pool_cap_b2b, pool_wait_refill
+   * - DR6
+     - Zeroize starts while a grant streams or a refill lands, so zero words
+       are delivered or a counted refill is swept.
+     - serious
+     - A pool being zeroized gets no grant or refill, issued grants finish
+       and a refill already writing commits before the sweep.
+     - pool_zero_race, named_zeroize, named_flr_pf
+   * - DR7
+     - A ring entry gets fewer than 16 words and is padded with stale data.
+     - serious
+     - Ring takes are 16 words or nothing, the entry is staged in full, and
+       a double error discards the staged entry.
+     - pool checker (grant of 16 or 0); ring tests in the test plan
+   * - DR8
+     - 32 held reads expire together and round robin pushes the last
+       completion past 2,000 cycles.
+     - serious
+     - Deadline at 1,536 cycles, expired completions first in the tracker
+       and at strict priority in the TX arbiter.
+     - top_read_bound, hrt_burst
+   * - DR9
+     - Ring functions take 16-word entries from 8-word grants, so half
+       entries strand in pools and output falls below 0.95.
+     - serious
+     - Ring functions are granted digests two at a time.
+     - pool_flr_pair (paired grants); throughput test in the test plan
+   * - DR10
+     - 96 live translation pages exceed the 64-entry cache and every ring
+       access misses.
+     - serious
+     - Write-backs and MSI-X are untranslated, and the current and next
+       pages of an enabled ring are never replaced.
+     - test plan
+   * - DR11
+     - A cap of one block never holds the 16 words a ring needs.
+     - minor
+     - Caps of 2 to 64 blocks.
+     - pool_drr (clamping), pool_ring_cap
+   * - DR12
+     - Header-only polls keep an idle guest's function active, so its share
+       flows into a pool nobody reads.
+     - minor
+     - Only reads of 2 DW or more mark a function active.
+     - named_dr12_poll
+   * - DR13
+     - A full error queue drops later errors, so a function's AER status is
+       never set.
+     - minor
+     - Pending bits per function and type, and header-less overflow records
+       when space frees.
+     - named_dr13_errq, rxd_smoke
+   * - DR14
+     - A contained double error reported as uncorrectable defaults to fatal
+       and takes the link down for every function.
+     - minor
+     - Reported as a corrected internal error and counted per function.
+     - named_dr14_ded, pool_ecc
+   * - DR15
+     - Fairness within 3% over 200,000 cycles needs shares above about 33
+       blocks (read-fed) or 67 (ring-fed), and a weight-1 VF gets about 5.
+     - budget
+     - None is possible without splitting a block. The target stays and
+       each miss is listed.
+     - fairness test in the test plan
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 30 15
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - With 31 VFs saturating, rounds are about 4,600 cycles apart. A
+       weight-1 VF that reads one window at a time goes inactive between
+       reads, its deficit is cleared each time, and it never collects the
+       32 bytes of a block, so every read returns empty.
+     - serious
+     - An ineligible function keeps its deficit, capped at one grant, and
+       only reset, FLR and zeroize clear it.
+     - pool_starve
+   * - R2
+     - ATS enable is cleared and set again while the cache still holds a
+       function's old translations, so a ring writes translated to a page
+       that now belongs to another guest.
+     - serious
+     - When ATS enable falls, the function's entries are cleared, its
+       outstanding requests marked stale and its unsent translated writes
+       dropped, before any new lookup.
+     - protocol models; test plan
+   * - R3
+     - A ring function with a cap of 2 or 3 blocks holds 9 to 15 words: the
+       ring needs 16 and refill has no room, so the ring stops.
+     - serious
+     - A function with an enabled ring uses a cap of at least 4 blocks.
+     - pool_ring_cap
+   * - R4
+     - A full invalidate queue stalls RX behind writes that wait for posted
+       credits, which makes accepting a posted request depend on sending.
+     - serious
+     - Invalidate requests are always accepted. A full queue turns into
+       pending bits per function and ITag and a flush of the function's
+       entries.
+     - protocol models; test plan
+   * - R5
+     - A ring function's FLR waits for the second digest of a pair after
+       every source failed, so it never finishes.
+     - serious
+     - FLR and zeroize cancel pending words whose digest has not reached the
+       write stage and wait only for a write in progress.
+     - pool_flr_pair, named_flr
+   * - R6
+     - A PF FLR or VF Enable falling leaves the VFs' rings, translations and
+       pools alive, because the controller may report only the PF's FLR.
+     - serious
+     - VF Enable is on the sideband, and both events run the FLR of every VF
+       with the PF's FLR waiting for them.
+     - named_flr_pf, rxd_smoke
+
+Specification and design
+========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 30 15
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - Block 0 of the next window finishes before block 1 of the current one
+       loads the midstate and overwrites it.
+     - serious
+     - A block 0 is eligible only when its source's midstate is free and no
+       other block 0 of the source is in a context.
+     - rule kept; the front end's order of hand-over is believed to make the
+       case unreachable, and no test reaches it
+   * - S2
+     - PF recover discards a window whose block 0 was already handed over,
+       so its midstate waits forever for block 1.
+     - serious
+     - The front end hands over block 1 at once, quarantined, and the
+       context drops the digest.
+     - sfe_recover, cnd_quar
+   * - S3
+     - HRT_CFG of function 32 sat at the address of HRT_BUSY.
+     - minor
+     - HRT_BUSY and HRT_EXPIRED moved to 0x4900 and 0x4904.
+     - hrt_busy
+   * - S4
+     - Completions right after reset carried completer ID 0 because the
+       requester-ID table was still being built.
+     - minor
+     - RX opens after reset only once the table is built, within 40 cycles.
+     - top_reset_mid_traffic
+   * - S5
+     - The read bound assumes the controller returns completion credits.
+       With 3 CplH credits returned up to 118 cycles late, reads completed
+       2,553 cycles after arrival.
+     - budget
+     - The specification states the credit condition, which a Root Port
+       meets with infinite completion credits.
+     - top_read_bound, known issue
+   * - S6
+     - The translation cache had no way to report an unexpected completion.
+     - minor
+     - Function control takes a report from the translation cache.
+     - test plan

@@ -1,0 +1,69 @@
+============
+Known issues
+============
+
+This list holds every failing test, missed or unmeasured target, feature not
+yet built and known weakness of the block as it stands.
+
+Failing tests
+=============
+
+None. A test listed here may fail without failing ``make test``; the test
+runner reads this list.
+
+Features not built
+==================
+
+- DMA ring engine: the ring registers (0x0100 to 0x012C) answer UR, and the
+  pool's ring port is tied off, so no function ever has an enabled ring.
+- Translation cache: translation completions and invalidate requests are
+  taken and discarded at the top level. An invalidate request gets no
+  invalidate completion. ATC_TIMEOUT answers UR.
+- MSI-X: the table and PBA answer UR after their access-rule check, and the
+  health-change event of the source front end goes nowhere.
+- ``bus_master_en``, ``msix_en``, ``msix_fmask`` and ``ats_en`` are not used
+  yet, because only the missing units read them.
+- Line and branch coverage, formal proofs, layout (make pnr), equivalence
+  checks and the gate-level test are not set up.
+
+Targets not met or not measured
+===============================
+
+- Throughput (0.95 output bits per cycle) and fairness (3% of the weighted
+  share) are not measured at the top level yet. Fairness at 3% is out of
+  reach for weight-1 VFs at block granularity (design review, DR15).
+- The 2,000-cycle read bound holds only while the controller grants at least
+  8 completion header credits and returns each within 64 cycles. With 3
+  credits returned up to 118 cycles late, a probe measured 2,553 cycles.
+
+Weaknesses
+==========
+
+- A TLP with a prefix is dropped without a completion, so a non-posted
+  request carrying one breaks the rule of exactly one completion.
+- The pool manager accepts one take (held read or ring) every three cycles,
+  and in a cycle where a zeroize sweep takes its guaranteed access, all
+  normal SRAM access waits, not only that bank's.
+- A woken held read completes empty, instead of waiting again, if another
+  read of the same function drained the pool between the wake and the
+  grant. The tracker delays wakes after each grant so that this cannot
+  happen with the present pool timing.
+- A pool that stops accepting take requests stalls completions of every
+  function, because the tracker completes reads through one ordered path.
+- An HRT_CFG write also applies to up to four reads already queued inside
+  the tracker.
+- A window read already queued in RX decode when an FLR starts can reach the
+  tracker after ``flr_done``. It still gets exactly one completion.
+- An error reported for a function number above 32 is counted under the
+  PF's pending bits.
+- After a one-beat TLP the TX arbiter waits a cycle before granting the same
+  port or credit type again.
+- Expired held-read completions have strict priority only once completion
+  credits cover them, so a credit stall delays them like any completion.
+- A health-test failure in the two cycles before a PF recover is counted in
+  SRC_FAILS but never shows as DEGRADED.
+- The source front end's fill stamps compare correctly only while a head
+  block waits for fewer than 128 later blocks.
+- The conditioner's rule that a source has one block 0 in a context at a
+  time is not reached by any test (design review, S1).
+- Mutant M16, a reset value that no output can observe, is waived.
