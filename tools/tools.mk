@@ -2,7 +2,7 @@
 
 SIM := poppy sim
 SIM_OPTS := --timescale 1ns/1ps
-SIM_RANDOM_INIT = --two-state=random:$(SEED) --two-state-module $(1)
+SIM_RANDOM_INIT = --two-state=random:$(2) --two-state-module $(1)
 
 SYNTH := gatesyn
 SYNTH_LINT_OPTS := --rules chip --no-latches --check-all
@@ -12,7 +12,7 @@ SYNTH_MACRO_MODELS := $(wildcard $(ROOT)/rtl/sim/fakeram*.v)
 
 # $(1) test name: run it in $(BUILD)/$(1)
 define sim_run
-cd $(BUILD)/$(1) && $(SIM) $(SIM_OPTS) $(addprefix -F $(ROOT)/,$($(1).files)) --top $($(1).top) --seed $(or $($(1).seed),$(SEED)) $(if $($(1).random_init),$(call SIM_RANDOM_INIT,$($(1).random_init))) $($(1).args)
+cd $(BUILD)/$(1) && $(SIM) $(SIM_OPTS) $(addprefix -F $(ROOT)/,$($(1).files)) --top $($(1).top) --seed $(or $($(1).seed),$(SEED)) $(if $($(1).random_init),$(call SIM_RANDOM_INIT,$($(1).random_init),$(or $($(1).seed),$(SEED)))) $($(1).args)
 endef
 
 # $(1) top module, $(2) file list: structural checks on the whole design
