@@ -140,16 +140,19 @@ module cm_hrt (
   wire [NF*LW-1:0] limit_flat;
   reg [NF*LW-1:0] held_flat;
   reg [NF-1:0] want_q;  // request pushed last cycle, not yet in pending_q
+  reg [NF-1:0] avail;  // pool holds words that no request has claimed yet
   reg [NF-1:0] wake_ok;
 
-  // A woken entry must not see the nonempty flag of a pool that its neighbor's
-  // grant has just drained, so wakes of a function wait until its grants are
-  // taken and for two cycles after, to cover the lag of the pool's flag.
+  // A read must not see the nonempty flag of a pool that an earlier request
+  // will drain, so a function's pool counts as available only while none of
+  // its requests is queued or waiting for its grant, and for two cycles after
+  // the grant, to cover the lag of the pool's flag.
   always @(*) begin
     for (f = 0; f < NF; f = f + 1) begin
       held_flat[f*LW+:LW] = held_q[f];
-      wake_ok[f] = nonempty_q[f] & ~flr_q[f] & (pending_q[f] == {PEND_W{1'b0}}) &
-          ~want_q[f] & ~settle1_q[f] & ~settle2_q[f];
+      avail[f] = nonempty_q[f] & (pending_q[f] == {PEND_W{1'b0}}) & ~want_q[f] &
+          ~settle1_q[f] & ~settle2_q[f];
+      wake_ok[f] = avail[f] & ~flr_q[f];
     end
   end
 
@@ -194,7 +197,8 @@ module cm_hrt (
   // ARRIVAL DECISION
   wire arr_valid = ~arr_empty;
   wire arr_multi = (arr_len != {{(CM_RD_LEN_W - 1) {1'b0}}, 1'b1});
-  wire arr_nonempty = nonempty_q[arr_func];
+  // A new read is served at once only when no older read of its function waits
+  wire arr_nonempty = avail[arr_func] & (held_q[arr_func] == {LW{1'b0}});
   wire arr_flr = flr_q[arr_func];
   wire arr_room = free_any & (held_q[arr_func] < limit_flat[arr_func*LW+:LW]);
   wire arr_hold = arr_multi & ~arr_nonempty & ~arr_flr & arr_room;
