@@ -25,13 +25,20 @@ class cm_ctrl_model;
   int np_allowance_pct = 50;
   int credit_init[6] = '{32, 256, 32, 256, 32, 256};
   bit credit_inf[6] = '{1, 1, 1, 1, 1, 1};
-  int return_min = 4;
+  int return_min = 4;  // cycles from the header beat to the DUT seeing the credit
   int return_max = 40;
   bit other_tlps_allowed = 0;
   bit [3:0] silent_sources;  // sources that never give a sample
   int latency_bound = 2000;
+  bit ded_possible;  // the test injects double errors, so a read may lose every word
+  int exact_margin = 100;  // decode time allowed before a held read counts as waiting
   bit drive_in_reset;  // present RX beats while rst_n is asserted
   int reset_hold_limit = 64;  // cycles from rst_n rising to rx_ready rising
+
+  // Condition under which the read bound holds
+  int bound_cplh = 8;
+  int bound_cpld = 32;  // eight completions of 16 DW
+  int bound_return = 64;
 
   // STATE
   int limit[6];
@@ -43,6 +50,9 @@ class cm_ctrl_model;
   bit reserved[bit [25:0]];
   cm_err_exp err_pending[$];
   bit err_overflowed[int];
+  int internal_allowed[int];  // func * 8 + type
+  int internal_seen[int];
+  bit internal_overflowed[int];
   int np_after_fall;
   int epoch;
   int entropy_fd;
@@ -58,12 +68,17 @@ class cm_ctrl_model;
   int reg_reads_checked;
   int err_exact;
   int err_overflow_records;
-  int err_alt_func;  // records for a missing function reported against the PF
+  int internal_records;
+  int err_folded;  // overflowed errors of a function above 32 found in the PF's record
+  int reset_seen;
+  int zero_word_checked;
+  int busy_exact_checked;
   int tlps_sent;
   int np_in_allowance;
   int lost_at_reset;
   longint window_latency_max;
   longint window_latency_accept_max;
+  longint other_latency_max;
   longint rx_stall_max;
   longint reset_hold_max;
   longint credit_stall_cycles;
@@ -82,6 +97,45 @@ class cm_ctrl_model;
 
   function int modulus(int kind);
     return (kind % 2 == 0) ? 256 : 4096;
+  endfunction
+
+  // CREDIT SETTINGS
+  function bit read_bound_holds();
+    bit header_ok = credit_inf[CRED_CPLH] || credit_init[CRED_CPLH] >= bound_cplh;
+    bit data_ok = credit_inf[CRED_CPLD] || credit_init[CRED_CPLD] >= bound_cpld;
+    return header_ok && data_ok && return_max <= bound_return;
+  endfunction
+
+  // Completion credits drawn inside the condition of the read bound
+  function void random_credits();
+    credit_inf[CRED_CPLH]  = $urandom_range(3) == 0;
+    credit_inf[CRED_CPLD]  = $urandom_range(3) == 0;
+    credit_init[CRED_CPLH] = $urandom_range(32, bound_cplh);
+    credit_init[CRED_CPLD] = $urandom_range(256, bound_cpld);
+    return_min             = $urandom_range(16, 1);
+    return_max             = $urandom_range(bound_return, return_min);
+  endfunction
+
+  function string credit_text();
+    return $sformatf(
+        "CplH %s, CplD %s, credits back after %0d to %0d cycles, read bound %s",
+        credit_inf[CRED_CPLH] ? "infinite" : $sformatf(
+            "%0d", credit_init[CRED_CPLH]
+        ),
+        credit_inf[CRED_CPLD] ? "infinite" : $sformatf(
+            "%0d", credit_init[CRED_CPLD]
+        ),
+        return_min,
+        return_max,
+        read_bound_holds() ? "asserted" : "measured only"
+    );
+  endfunction
+
+  // Internal errors carry no header, so a test declares those it causes
+  function void expect_internal(int func, int err_type, int count);
+    int k = func * 8 + err_type;
+    if (!internal_allowed.exists(k)) internal_allowed[k] = 0;
+    internal_allowed[k] += count;
   endfunction
 
   // QUEUES FOR THE GUESTS
@@ -262,7 +316,7 @@ class cm_ctrl_model;
     consumed[kind] = (consumed[kind] + amount) % modulus(kind);
     if (credit_inf[kind]) return;
     c = new();
-    c.due = vif.cycle + $urandom_range(return_max, return_min);
+    c.due = vif.cycle + $urandom_range(return_max, return_min) - 1;
     c.kind = kind;
     c.amount = amount;
     returns.push_back(c);
@@ -408,6 +462,8 @@ class cm_ctrl_model;
            e.la
            ));
     r.done = 1;
+    if (!e.window && t.first_cycle - r.arrival > other_latency_max)
+      other_latency_max = t.first_cycle - r.arrival;
     if (!e.with_data) begin
       if (t.hdr[0][9:0] != 0) fail($sformatf("%s: Cpl with Length %0d", what, t.hdr[0][9:0]));
       return;
@@ -454,12 +510,33 @@ class cm_ctrl_model;
     if (latency > window_latency_max) window_latency_max = latency;
     if (t.sop_cycle - r.arrival > window_latency_accept_max)
       window_latency_accept_max = t.sop_cycle - r.arrival;
-    if (latency > latency_bound)
+    if (read_bound_holds() && latency > latency_bound)
       fail($sformatf("%s: first completion beat %0d cycles after arrival", what, latency));
     if (bytes % 4 != 0 || bytes > 4 * (r.len - 1))
       fail($sformatf("%s: %0d valid bytes in a %0d-DW completion", what, bytes, r.len));
     if (h[31:20] != 0) fail($sformatf("%s: reserved header bits set, %h", what, h));
-    if (h[CM_EH_RESET]) fail($sformatf("%s: reset flag without FLR", what));
+    e.seen = 1;
+    e.busy = busy;
+    e.expired = expired;
+    e.reset = h[CM_EH_RESET];
+    e.bytes = bytes;
+    e.first_cycle = t.first_cycle;
+    if (e.reset) begin
+      reset_seen++;
+      if (!ref_model.reset_flag_ok(e)) fail($sformatf("%s: reset flag without FLR", what));
+      else if (bytes != 0 || busy || expired)
+        fail($sformatf("%s: reset completion with header %h, expected empty", what, h));
+    end
+
+    // A read of 2 DW or more that neither was busy nor waited to its deadline
+    // found its pool non-empty, or waited until it was
+    if (r.len >= 2 && !busy && !expired && !e.reset) begin
+      zero_word_checked++;
+      if (ref_model.pools_empty)
+        fail($sformatf("%s: completed before its deadline with every pool empty", what));
+      else if (bytes == 0 && !ded_possible)
+        fail($sformatf("%s: neither busy nor expired and no word delivered, header %h", what, h));
+    end
     for (int s = 0; s < CM_NSRC; s++)
     if (silent_sources[s] && h[CM_EH_STATE_LO+2*s+:2] != CM_SRC_STARTUP)
       fail($sformatf("%s: silent source %0d in state %0d", what, s, h[CM_EH_STATE_LO+2*s+:2]));
@@ -518,21 +595,32 @@ class cm_ctrl_model;
       if (vif.err_hdr_valid) fail("overflow record with a header");
       foreach (err_pending[i])
       if (err_pending[i].err_type == kind &&
-            (err_pending[i].func == func || err_pending[i].alt_func == func))
+            (err_pending[i].func == func || (func == 0 && err_pending[i].func > CM_NVF)))
         found = 1;
+      if (kind >= CM_ERR_CORR_INT && internal_allowed.exists(func * 8 + kind)) begin
+        found = 1;
+        internal_overflowed[func*8+kind] = 1;
+      end
       if (!found)
         fail($sformatf("overflow record for function %0d type %0d with no error", func, kind));
       err_overflowed[func*8+kind] = 1;
       return;
     end
     ref_model.err_records++;
+    if (!vif.err_hdr_valid && kind >= CM_ERR_CORR_INT) begin
+      int k = func * 8 + kind;
+      if (!internal_seen.exists(k)) internal_seen[k] = 0;
+      if (internal_allowed.exists(k) && internal_seen[k] < internal_allowed[k]) begin
+        internal_seen[k]++;
+        internal_records++;
+        return;
+      end
+    end
     foreach (err_pending[i]) begin
       cm_err_exp x = err_pending[i];
-      if (x.err_type == kind && (x.func == func || x.alt_func == func) && vif.err_hdr_valid &&
-          vif.err_hdr == x.hdr) begin
+      if (x.err_type == kind && x.func == func && vif.err_hdr_valid && vif.err_hdr == x.hdr) begin
         err_pending.delete(i);
         err_exact++;
-        if (func != x.func) err_alt_func++;
         return;
       end
     end
@@ -550,14 +638,61 @@ class cm_ctrl_model;
     foreach (outstanding[k]) fail($sformatf("no completion for %s", outstanding[k].req.describe()));
     foreach (err_pending[i]) begin
       cm_err_exp x = err_pending[i];
-      if (!err_overflowed.exists(
-              x.func * 8 + x.err_type
-          ) && !(x.alt_func >= 0 && err_overflowed.exists(
-              x.alt_func * 8 + x.err_type
-          )))
-        fail($sformatf("no error record (type %0d) for %s", x.err_type, x.req.describe()));
+      if (err_overflowed.exists(x.func * 8 + x.err_type)) continue;
+
+      // Pending bits exist for functions 0 to 32 only, so a function above
+      // that overflows into the PF
+      if (x.func > CM_NVF && err_overflowed.exists(x.err_type)) begin
+        err_folded++;
+        continue;
+      end
+      fail($sformatf("no error record (type %0d) for %s", x.err_type, x.req.describe()));
     end
+    foreach (internal_allowed[k]) begin
+      int seen = internal_seen.exists(k) ? internal_seen[k] : 0;
+      if (seen != internal_allowed[k] && !(internal_overflowed.exists(
+              k
+          ) && seen < internal_allowed[k]))
+        fail($sformatf(
+             "%0d internal error records of function %0d type %0d, expected %0d",
+             seen,
+             k / 8,
+             k % 8,
+             internal_allowed[k]
+             ));
+    end
+    if (ref_model.pools_empty) busy_exact_checks();
     $fclose(entropy_fd);
+  endfunction
+
+  // With every pool empty a held read keeps its entry until its deadline, so
+  // the waiting reads ahead of a read are known once all have completed
+  function void busy_exact_checks();
+    cm_expect log[$] = ref_model.window_log;
+    foreach (log[i]) begin
+      cm_expect e = log[i];
+      int held_func = 0;
+      int held_all = 0;
+      if (!e.seen || e.reset || e.req.len < 2) continue;
+      for (int j = 0; j < i; j++) begin
+        cm_expect p = log[j];
+        if (!p.seen || p.busy || p.reset || p.req.len < 2 || p.req.epoch != e.req.epoch) continue;
+        if (p.req.arrival >= e.req.arrival) continue;
+        if (p.req.arrival + CM_HRT_DEADLINE <= e.req.arrival + exact_margin) continue;
+        held_all++;
+        if (p.req.func == e.req.func) held_func++;
+      end
+      if (held_func < e.limit_high && held_all < CM_HRT_ENTRIES) continue;
+      busy_exact_checked++;
+      if (!e.busy)
+        fail($sformatf(
+             "%s: not busy with %0d of the function's and %0d of all reads surely waiting, limit %0d",
+             e.req.describe(),
+             held_func,
+             held_all,
+             e.limit_high
+             ));
+    end
   endfunction
 
   function void summary();
@@ -566,11 +701,17 @@ class cm_ctrl_model;
     $display(
         "controller: %0d entropy bytes, %0d busy, %0d expired, %0d NP TLPs after rx_np_ok fell",
         window_bytes, busy_seen, expired_seen, np_in_allowance);
-    $display("controller: window latency max %0d cycles to first beat presented, %0d to accepted",
-             window_latency_max, window_latency_accept_max);
+    $display("controller: %s", credit_text());
     $display(
-        "controller: %0d error records matched (%0d against the PF for a missing function), %0d overflow records, rx stall max %0d",
-        err_exact, err_alt_func, err_overflow_records, rx_stall_max);
+        "controller: window latency max %0d cycles to first beat presented (bound %0d %s), %0d to accepted, other completions %0d",
+        window_latency_max, latency_bound, read_bound_holds() ? "asserted" : "not asserted",
+        window_latency_accept_max, other_latency_max);
+    $display(
+        "controller: %0d reset completions, %0d reads checked for words, %0d reads that had to be busy",
+        reset_seen, zero_word_checked, busy_exact_checked);
+    $display(
+        "controller: %0d error records matched, %0d internal, %0d overflow records (%0d errors of a function above 32 in the PF's), rx stall max %0d",
+        err_exact, internal_records, err_overflow_records, err_folded, rx_stall_max);
     $display(
         "controller: %0d reads lost at reset, rx_ready up %0d cycles after reset, %0d mismatches",
         lost_at_reset, reset_hold_max, errors);

@@ -14,6 +14,16 @@ class cm_expect;
   int            held_func;  // held-capable reads of the function outstanding at arrival
   int            held_all;
   int            limit_low;
+  int            limit_high;
+  int            flr_mark;  // FLRs of the function begun before arrival
+
+  // Window completion as seen on TX
+  bit            seen;
+  bit            busy;
+  bit            expired;
+  bit            reset;
+  int            bytes;
+  longint        first_cycle;
 
   // Register read, per DW: checked bits, value, upper bound (-1 for none)
   bit     [31:0] reg_mask                                                                [2];
@@ -24,7 +34,6 @@ endclass
 class cm_err_exp;
   cm_req         req;
   int            func;
-  int            alt_func;  // also accepted, -1 for none
   int            err_type;
   bit    [127:0] hdr;
 endclass
@@ -48,11 +57,20 @@ class cm_ref_model;
   int window_reads[CM_NFUNC];  // window reads accepted
   int window_cpls[CM_NFUNC];  // window completions seen
   int busy_cpls[CM_NFUNC];
+  int busy_total;
   int expired_cpls;
   int words_seen[CM_NFUNC];
   int err_records;
   int ovf_records;
   bit quiescent;  // nothing in flight, so counters are exact
+
+  // FLR, as told by the test
+  bit in_flr[CM_NFUNC];
+  int flr_starts[CM_NFUNC];
+
+  // No digest reaches any pool in this test, so every held read expires
+  bit pools_empty;
+  cm_expect window_log[$];
 
   function new();
     reset();
@@ -68,8 +86,10 @@ class cm_ref_model;
       window_cpls[f]  = 0;
       busy_cpls[f]    = 0;
       words_seen[f]   = 0;
+      in_flr[f]       = 0;
     end
     held_all     = 0;
+    busy_total   = 0;
     expired_cpls = 0;
     err_records  = 0;
     ovf_records  = 0;
@@ -83,6 +103,40 @@ class cm_ref_model;
   function bit exists(int f);
     if (f == 0) return 1;
     return f <= CM_NVF && vf_enable && f <= num_vfs;
+  endfunction
+
+  // FLR
+  // A PF FLR resets every VF as well, and the global registers of the pool
+  // manager, the tracker and function control
+  function void flr_begin(int f);
+    in_flr[f] = 1;
+    flr_starts[f]++;
+    window_reads[f] = 0;
+    window_cpls[f]  = 0;
+    busy_cpls[f]    = 0;
+    words_seen[f]   = 0;
+    if (f != 0) return;
+    for (int g = 1; g < CM_NFUNC; g++) flr_begin(g);
+    for (int g = 0; g < CM_NFUNC; g++) begin
+      pool_cfg[g]     = 32'h4008;
+      hrt_cfg[g]      = CM_HRT_LIMIT_DEF;
+      hrt_cfg_prev[g] = CM_HRT_LIMIT_DEF;
+    end
+    busy_total   = 0;
+    expired_cpls = 0;
+    err_records  = 0;
+    ovf_records  = 0;
+  endfunction
+
+  function void flr_end(int f);
+    in_flr[f] = 0;
+    if (f == 0) for (int g = 1; g < CM_NFUNC; g++) in_flr[g] = 0;
+  endfunction
+
+  // The reset flag is legal only for a read whose function entered FLR
+  function bit reset_flag_ok(cm_expect e);
+    int f = e.req.func;
+    return in_flr[f] || flr_starts[f] != e.flr_mark;
   endfunction
 
   function bit [15:0] offset_of(int f, bit [63:0] addr);
@@ -169,9 +223,7 @@ class cm_ref_model;
 
   function void exact_counter(int f, bit [15:0] off, inout bit [31:0] mask, inout bit [31:0] value,
                               inout longint max);
-    int total_busy = 0;
     int hit = 1;
-    foreach (busy_cpls[g]) total_busy += busy_cpls[g];
     case (off)
       CM_FN_READS: value = window_cpls[f];
       CM_FN_BUSY: value = busy_cpls[f];
@@ -182,7 +234,7 @@ class cm_ref_model;
     if (f == 0 && !hit) begin
       hit = 1;
       case (off)
-        CM_HRT_BUSY: value = total_busy;
+        CM_HRT_BUSY: value = busy_total;
         CM_HRT_EXPIRED: value = expired_cpls;
         CM_GLB_ERR_SENT: value = err_records;
         CM_GLB_ERR_OVF: value = ovf_records;
@@ -242,11 +294,11 @@ class cm_ref_model;
     bit [15:0] off;
     int region;
     int err_type;
-    int alt_func;
 
     e.req = r;
     e.np = r.is_np();
-    e.check_cid = exists(r.func);
+    e.flr_mark = flr_starts[r.func];
+    e.check_cid = exists(r.func) && !in_flr[r.func];
     e.cid = rid_of(r.func);
     mem = r.kind == REQ_MRD || r.kind == REQ_MWR;
     off = offset_of(r.func, r.addr);
@@ -255,7 +307,6 @@ class cm_ref_model;
     e.la = cm_lower_addr(r.addr, r.fbe);
     e.check_bc_la = mem;
     err_type = -1;
-    alt_func = -1;
 
     // Checks in the order of the error table
     if (r.kind == REQ_PREFIX || (r.has_data() && r.extra_beats != 0)) err_type = CM_ERR_MALFORMED;
@@ -263,22 +314,24 @@ class cm_ref_model;
     else if (mem && bad_byte_enables(r)) err_type = CM_ERR_MALFORMED;
     else if (r.ep) err_type = CM_ERR_POISONED;
     else if (!mem && !(r.kind == REQ_MSG && r.msg_code == CM_MSG_INV_REQ)) err_type = CM_ERR_UR;
-    else if (!exists(r.func)) begin
-      err_type = CM_ERR_UR;
-      alt_func = 0;
-    end else if (!mapped(r.func, off)) err_type = CM_ERR_UR;
+    else if (!exists(r.func) || in_flr[r.func]) err_type = CM_ERR_UR;
     else if (region == 1 && (r.kind == REQ_MWR || r.len > CM_RD_MAX_DW)) err_type = CM_ERR_CA;
     else if ((region == 2 || region == 3) && !(r.len == 1 ||
                                                 (r.len == 2 && r.fbe == 4'hF && r.lbe == 4'hF)))
       err_type = CM_ERR_CA;
     else if ((region == 0 || region >= 4) && r.len > 2) err_type = CM_ERR_CA;
+    else if (!mapped(r.func, off)) err_type = CM_ERR_UR;
+    else if (region != 1 && r.len == 2 && !mapped(r.func, off + 4)) begin
+      // The owned DW of a partly unmapped write is still written
+      err_type = CM_ERR_UR;
+      if (r.kind == REQ_MWR) reg_write(r.func, off, r.data[0], r.fbe);
+    end
 
     if (err_type == CM_ERR_MALFORMED) e.check_bc_la = 0;
     if (err_type >= 0) begin
       cm_err_exp x = new();
       x.req = r;
       x.func = r.func;
-      x.alt_func = alt_func;
       x.err_type = err_type;
       x.hdr = r.header();
       errors.push_back(x);
@@ -300,6 +353,8 @@ class cm_ref_model;
       e.held_func = held_func[r.func];
       e.held_all = held_all;
       e.limit_low = hrt_cfg[r.func] < hrt_cfg_prev[r.func] ? hrt_cfg[r.func] : hrt_cfg_prev[r.func];
+      e.limit_high = hrt_cfg[r.func] > hrt_cfg_prev[r.func] ? hrt_cfg[r.func] : hrt_cfg_prev[r.func];
+      window_log.push_back(e);
       window_reads[r.func]++;
       if (r.len >= 2) begin
         held_func[r.func]++;
@@ -316,13 +371,16 @@ class cm_ref_model;
     return e;
   endfunction
 
-  // A window completion left on TX
+  // A window completion left on TX. Counters of a function in FLR stay at reset.
   function void window_done(cm_expect e, bit busy, bit expired, int words);
     int f = e.req.func;
-    window_cpls[f]++;
-    if (busy) busy_cpls[f]++;
-    if (expired) expired_cpls++;
-    words_seen[f] += words;
+    if (!in_flr[f] && flr_starts[f] == e.flr_mark) begin
+      window_cpls[f]++;
+      if (busy) busy_cpls[f]++;
+      words_seen[f] += words;
+    end
+    if (busy && !in_flr[0]) busy_total++;
+    if (expired && !in_flr[0]) expired_cpls++;
     if (e.req.len >= 2) begin
       held_func[f]--;
       held_all--;

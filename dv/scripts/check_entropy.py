@@ -6,16 +6,26 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-BLOCK_BYTES = 32
+# Health tests of the specification ("Entropy path")
 WINDOW_SAMPLES = 1024
+RCT_CUTOFF = 61
+APT_CUTOFF = 810
+
+DIGEST_WORDS = 8
+WORD_BYTES = 4
 
 
-def rct_cutoff():
+def check_health_include():
+    """The generated include must hold the cutoffs the specification states."""
     include = Path(__file__).resolve().parents[2] / "rtl" / "include" / "cm_health.vh"
-    match = re.search(r"CM_HEALTH_RCT_CUTOFF\s*=\s*(\d+)", include.read_text())
-    if not match:
-        sys.exit(f"no repetition-count cutoff in {include}")
-    return int(match.group(1))
+    text = include.read_text()
+    problems = []
+    for name, value in (("RCT_CUTOFF", RCT_CUTOFF), ("APT_CUTOFF", APT_CUTOFF),
+                        ("APT_WINDOW", WINDOW_SAMPLES)):
+        match = re.search(rf"CM_HEALTH_{name}\s*=\s*(\d+)", text)
+        if not match or int(match.group(1)) != value:
+            problems.append(f"{include.name}: CM_HEALTH_{name} is not {value}")
+    return problems
 
 
 def read_windows(path):
@@ -31,7 +41,7 @@ def read_windows(path):
     return streams
 
 
-def failing_samples(bits, cutoff):
+def rct_failures(bits):
     """Sample positions where a repetition run reaches the cutoff."""
     fails = []
     run = 0
@@ -39,39 +49,49 @@ def failing_samples(bits, cutoff):
     for position, bit in enumerate(bits):
         run = run + 1 if bit == previous else 1
         previous = bit
-        if run >= cutoff:
+        if run >= RCT_CUTOFF:
             fails.append(position)
     return fails
 
 
+def apt_fails(bits):
+    return bits.count(bits[0]) >= APT_CUTOFF
+
+
 class WindowIndex:
-    def __init__(self, streams, cutoff):
-        self.digests = {}  # digest -> (epoch, source, start sample, tainted, aligned)
+    """Digests of every logged window, with the health verdict on each."""
+
+    def __init__(self, streams):
+        self.digests = {}  # digest -> (epoch, source, start sample, faulty, aligned)
         self.streams = {}
-        self.fails = {}
+        self.rct = {}
         self.shifted_done = set()
         self.logged = 0
         self.injected = 0
         for key, windows in streams.items():
             windows.sort()
-            bits = "".join(w[2] for w in windows)
             if any(w[0] != i for i, w in enumerate(windows)):
                 sys.exit(f"windows of epoch {key[0]} source {key[1]} are not consecutive")
-            self.streams[key] = bits
-            self.fails[key] = failing_samples(bits, cutoff)
+            self.streams[key] = "".join(w[2] for w in windows)
+            self.rct[key] = rct_failures(self.streams[key])
             for index, faults, _ in windows:
                 self.logged += 1
                 self.injected += faults > 0
                 self.add(key, index * WINDOW_SAMPLES, True)
 
-    def tainted(self, key, start):
-        return any(start <= p < start + WINDOW_SAMPLES for p in self.fails[key])
+    def faulty(self, key, start):
+        bits = self.streams[key][start:start + WINDOW_SAMPLES]
+        if any(start <= p < start + WINDOW_SAMPLES for p in self.rct[key]):
+            return "repetition-count"
+        if apt_fails(bits):
+            return "adaptive-proportion"
+        return None
 
     def add(self, key, start, aligned):
         bits = self.streams[key][start:start + WINDOW_SAMPLES]
         digest = hashlib.sha256(int(bits, 2).to_bytes(WINDOW_SAMPLES // 8, "big")).digest()
         if digest not in self.digests:
-            self.digests[digest] = (key[0], key[1], start, self.tainted(key, start), aligned)
+            self.digests[digest] = (key[0], key[1], start, self.faulty(key, start), aligned)
 
     def add_every_offset(self, epoch):
         """Windows at every sample offset, for sources that requalified mid-stream."""
@@ -83,87 +103,238 @@ class WindowIndex:
                 self.add(key, start, False)
 
 
-def read_deliveries(path):
-    """Return {(epoch, func): bytes} in completion order and the completion count."""
-    streams = defaultdict(bytearray)
-    completions = 0
+class Expectations:
+    """Lines a test writes: word gaps, pool resets and window verdicts."""
+
+    def __init__(self, path):
+        self.drops = defaultdict(set)  # (epoch, func) -> word positions dropped
+        self.cuts = defaultdict(list)  # (epoch, func) -> cycles of a zeroize or FLR
+        self.lines = []
+        if not path or not Path(path).exists():
+            return
+        for line in Path(path).read_text().splitlines():
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "DROP":
+                epoch, func, index = (int(x) for x in fields[1:4])
+                self.drops[(epoch, func)].add(index)
+            elif fields[0] == "CUT":
+                epoch, func, cycle = (int(x) for x in fields[1:4])
+                self.cuts[(epoch, func)].append(cycle)
+            else:
+                self.lines.append(fields)
+
+
+def read_completions(path):
+    """Return {(epoch, func): [(first_cycle, [words])]} in completion order, and the count."""
+    streams = defaultdict(list)
+    count = 0
     for line in Path(path).read_text().splitlines():
         fields = line.split()
         if not fields or fields[0] != "E":
             continue
-        completions += 1
-        epoch, func = int(fields[1]), int(fields[2])
-        data = streams[(epoch, func)]
-        if fields[7] != "-":
-            data += bytes.fromhex(fields[7])
-    return streams, completions
+        count += 1
+        data = bytes.fromhex(fields[7]) if fields[7] != "-" else b""
+        words = [data[i:i + WORD_BYTES] for i in range(0, len(data), WORD_BYTES)]
+        streams[(int(fields[1]), int(fields[2]))].append((int(fields[4]), words))
+    return streams, count
+
+
+class Checker:
+    def __init__(self, index, expect):
+        self.index = index
+        self.expect = expect
+        self.problems = []
+        self.used = {}
+        self.blocks = 0
+        self.unaligned = 0
+        self.partial = 0
+        self.per_epoch = defaultdict(int)
+        self.per_func = defaultdict(int)
+        self.delivered = defaultdict(list)  # (epoch, source) -> starts of whole digests
+        self.touched = defaultdict(list)  # the same for digests with any word delivered
+        self.by_first = {}
+
+    def first_words(self, epoch):
+        if epoch not in self.by_first:
+            table = defaultdict(list)
+            for digest, window in self.index.digests.items():
+                if window[0] == epoch:
+                    table[digest[:WORD_BYTES]].append(digest)
+            self.by_first[epoch] = table
+        return self.by_first[epoch]
+
+    def find_start(self, epoch, word):
+        for attempt in range(2):
+            found = self.first_words(epoch).get(word, [])
+            fresh = [d for d in found if d not in self.used]
+            if fresh:
+                return fresh[0], None
+            if found:
+                return None, self.used[found[0]]
+            if attempt == 0:
+                self.index.add_every_offset(epoch)
+                self.by_first.pop(epoch, None)
+        return None, None
+
+    # Judged on the first word, so that part of a faulty window is caught too
+    def begin(self, where, digest):
+        window = self.index.digests[digest]
+        self.used[digest] = where
+        self.touched[(window[0], window[1])].append(window[2])
+        if window[3]:
+            self.problems.append(f"{where}: window at sample {window[2]} of source {window[1]} "
+                                 f"fails the {window[3]} test")
+
+    def finish(self, digest, func):
+        window = self.index.digests[digest]
+        self.delivered[(window[0], window[1])].append(window[2])
+        self.blocks += 1
+        self.unaligned += not window[4]
+        self.per_epoch[window[0]] += 1
+        self.per_func[func] += 1
+
+    def follow(self, epoch, func, completions):
+        """Follow one function's words through consecutive digests.
+
+        A new digest starts after the eighth word of the last one, or at the
+        first word of a completion that left after a pool reset (zeroize or
+        FLR), which discards the rest of the digest then in the pool.
+        """
+        gaps = self.expect.drops.get((epoch, func), set())
+        resets = sorted(self.expect.cuts.get((epoch, func), []))
+        digest = None
+        position = DIGEST_WORDS
+        word_index = 0
+        restarts = 0
+        for number, (first_cycle, words) in enumerate(completions):
+            allowed = len([c for c in resets if c <= first_cycle]) - restarts
+            where = f"epoch {epoch} function {func} completion {number}"
+            for offset, word in enumerate(words):
+                while word_index in gaps:
+                    if digest is None or position >= DIGEST_WORDS:
+                        self.problems.append(f"{where}: dropped word {word_index} starts a digest")
+                    position += 1
+                    word_index += 1
+                    if position == DIGEST_WORDS and digest is not None:
+                        self.finish(digest, func)
+                word_index += 1
+                if digest is not None and position < DIGEST_WORDS:
+                    if digest[WORD_BYTES * position:WORD_BYTES * (position + 1)] == word:
+                        position += 1
+                        if position == DIGEST_WORDS:
+                            self.finish(digest, func)
+                        continue
+                    if offset == 0 and allowed > 0:
+                        restarts += 1
+                        allowed -= 1
+                    else:
+                        self.problems.append(f"{where}: word {offset} is {word.hex()}, not word "
+                                             f"{position} of the digest being delivered")
+                        return
+                digest, earlier = self.find_start(epoch, word)
+                if digest is None:
+                    if earlier:
+                        self.problems.append(f"{where}: word {offset} starts a digest already "
+                                             f"delivered at {earlier}")
+                    else:
+                        self.problems.append(f"{where}: word {offset} ({word.hex()}) starts no "
+                                             "logged digest")
+                    return
+                self.begin(where, digest)
+                position = 1
+        if digest is not None and 0 < position < DIGEST_WORDS:
+            self.partial += 1
+            return f"epoch {epoch} function {func}"
+        return None
+
+    def expectation_lines(self):
+        for fields in self.expect.lines:
+            kind = fields[0]
+            if kind == "LASTFAIL":
+                self.last_fail(*(int(x) for x in fields[1:4]))
+            elif kind == "AFTER":
+                epoch, source, sample, count = (int(x) for x in fields[1:5])
+                later = [s for s in self.delivered[(epoch, source)] if s >= sample]
+                print(f"check_entropy: epoch {epoch} source {source}: {len(later)} blocks from "
+                      f"windows after sample {sample}")
+                if len(later) < count:
+                    self.problems.append(f"AFTER: {len(later)} blocks of source {source} after "
+                                         f"sample {sample}, at least {count} needed")
+            elif kind == "DELIVERED":
+                epoch, source, number = (int(x) for x in fields[1:4])
+                if number * WINDOW_SAMPLES not in self.delivered[(epoch, source)]:
+                    self.problems.append(f"DELIVERED: window {number} of source {source} in "
+                                         f"epoch {epoch} never delivered")
+                else:
+                    print(f"check_entropy: epoch {epoch} source {source} window {number} "
+                          "delivered")
+            else:
+                self.problems.append(f"unknown expectation line: {' '.join(fields)}")
+
+    # The window must end on a run of exactly the cutoff and reach no function
+    def last_fail(self, epoch, source, number):
+        bits = self.index.streams.get((epoch, source), "")
+        start = number * WINDOW_SAMPLES
+        end = start + WINDOW_SAMPLES
+        if len(bits) < end + 1:
+            self.problems.append(f"LASTFAIL: window {number} of source {source} not logged")
+            return
+        run = bits[end - RCT_CUTOFF:end]
+        shaped = (run == run[0] * RCT_CUTOFF and bits[end - RCT_CUTOFF - 1] != run[0]
+                  and bits[end] != run[0])
+        if not shaped:
+            self.problems.append(f"LASTFAIL: window {number} of source {source} does not end "
+                                 f"on a run of exactly {RCT_CUTOFF}")
+        if any(start <= s < end for s in self.touched[(epoch, source)]):
+            self.problems.append(f"LASTFAIL: window {number} of source {source} delivered")
+        else:
+            print(f"check_entropy: epoch {epoch} source {source} window {number} ends on a run "
+                  f"of {RCT_CUTOFF}, not delivered")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--windows", default="windows.log")
     parser.add_argument("--entropy", default="entropy.log")
+    parser.add_argument("--expect", help="word gaps, pool resets and window verdicts of a test")
     parser.add_argument("--min-blocks", type=int, default=0)
-    parser.add_argument("--whole", action="store_true", help="every stream is whole blocks")
+    parser.add_argument("--whole", action="store_true", help="no stream ends inside a digest")
     parser.add_argument("--expect-none", action="store_true", help="no entropy may be delivered")
     parser.add_argument("--epochs", type=int, default=0, help="blocks needed in this many epochs")
     args = parser.parse_args()
 
-    index = WindowIndex(read_windows(args.windows), rct_cutoff())
-    deliveries, completions = read_deliveries(args.entropy)
-    problems = []
-    used = {}
-    blocks = 0
-    unaligned = 0
-    per_epoch = defaultdict(int)
-    per_func = defaultdict(int)
+    index = WindowIndex(read_windows(args.windows))
+    checker = Checker(index, Expectations(args.expect))
+    checker.problems += check_health_include()
+    completions, count = read_completions(args.entropy)
+    for (epoch, func), stream in sorted(completions.items()):
+        open_digest = checker.follow(epoch, func, stream)
+        if open_digest and args.whole:
+            checker.problems.append(f"{open_digest}: stream ends inside a digest")
+    checker.expectation_lines()
 
-    for (epoch, func), data in sorted(deliveries.items()):
-        whole = len(data) - len(data) % BLOCK_BYTES
-        for offset in range(0, whole, BLOCK_BYTES):
-            block = bytes(data[offset:offset + BLOCK_BYTES])
-            where = f"epoch {epoch} function {func} block {offset // BLOCK_BYTES}"
-            if block not in index.digests:
-                index.add_every_offset(epoch)
-            if block not in index.digests:
-                problems.append(f"{where}: {block.hex()} matches no logged window")
-                continue
-            window = index.digests[block]
-            if block in used:
-                problems.append(f"{where}: digest already delivered as {used[block]}")
-                continue
-            used[block] = where
-            if window[3]:
-                problems.append(f"{where}: window at sample {window[2]} of source {window[1]} "
-                                "holds a failing sample")
-            blocks += 1
-            unaligned += not window[4]
-            per_epoch[epoch] += 1
-            per_func[func] += 1
-        tail = bytes(data[whole:])
-        if tail:
-            if args.whole:
-                problems.append(f"epoch {epoch} function {func}: {len(tail)} bytes past the last block")
-            elif not any(d.startswith(tail) and d not in used for d in index.digests):
-                problems.append(f"epoch {epoch} function {func}: trailing {len(tail)} bytes "
-                                "start no logged digest")
-
-    print(f"check_entropy: {index.logged} windows logged ({index.injected} with injected faults), "
-          f"{completions} window completions, {blocks} blocks matched ({unaligned} off the "
-          f"aligned grid)")
-    if per_func:
-        counts = " ".join(f"{func}:{per_func[func]}" for func in sorted(per_func))
+    faulty = sum(1 for w in index.digests.values() if w[3] and w[4])
+    print(f"check_entropy: {index.logged} windows logged ({index.injected} with injected faults, "
+          f"{faulty} failing a health test), {count} window completions, {checker.blocks} blocks "
+          f"matched ({checker.unaligned} off the aligned grid), {checker.partial} streams end "
+          "inside a block")
+    if checker.per_func:
+        counts = " ".join(f"{f}:{checker.per_func[f]}" for f in sorted(checker.per_func))
         print(f"check_entropy: blocks per function {counts}")
-    if args.expect_none and any(len(d) for d in deliveries.values()):
-        problems.append("entropy delivered where none may be")
-    if blocks < args.min_blocks:
-        problems.append(f"{blocks} blocks delivered, at least {args.min_blocks} needed")
-    if args.epochs and len([e for e in per_epoch if per_epoch[e] > 0]) < args.epochs:
-        problems.append(f"blocks delivered in {len(per_epoch)} epochs, {args.epochs} needed")
-    for problem in problems[:40]:
+    if args.expect_none and checker.used:
+        checker.problems.append("entropy delivered where none may be")
+    if checker.blocks < args.min_blocks:
+        checker.problems.append(f"{checker.blocks} blocks delivered, at least {args.min_blocks} "
+                                "needed")
+    epochs = len([e for e in checker.per_epoch if checker.per_epoch[e] > 0])
+    if args.epochs and epochs < args.epochs:
+        checker.problems.append(f"blocks delivered in {epochs} epochs, {args.epochs} needed")
+    for problem in checker.problems[:40]:
         print(f"check_entropy: FAIL {problem}")
-    if problems:
-        print(f"check_entropy: {len(problems)} problems")
+    if checker.problems:
+        print(f"check_entropy: {len(checker.problems)} problems")
         return 1
     print("check_entropy: passed")
     return 0

@@ -133,8 +133,6 @@ module tb_top;
   endfunction
 
   // ERROR PORT
-  // Internal errors carry no header, so the shared controller would call them
-  // unexpected; they are counted here and everything else goes to it.
   task automatic err_loop();
     forever begin
       @(posedge clk);
@@ -152,10 +150,9 @@ module tb_top;
         rec.overflow = vif.err_overflow;
         rec.hdr = vif.err_hdr;
         err_log.push_back(rec);
-        if (!rec.hdr_valid && !rec.overflow && rec.kind >= CM_ERR_CORR_INT) begin
+        if (!rec.hdr_valid && !rec.overflow && rec.kind >= CM_ERR_CORR_INT)
           internal_errors[rec.func*8+rec.kind]++;
-          ctrl.ref_model.err_records++;
-        end else ctrl.check_err();
+        ctrl.check_err();
       end
     end
   endtask
@@ -352,6 +349,7 @@ module tb_top;
     longint start;
     if (f == 0) cut_pools(0, CM_NVF);
     else cut_pools(f, f);
+    ref_model.flr_begin(f);
     vif.flr_req[f] <= 1'b1;
     @(posedge clk);
     start = vif.cycle;
@@ -366,6 +364,7 @@ module tb_top;
     repeat (2) @(posedge clk);
     check(!vif.flr_done[f], $sformatf("flr_done[%0d] still high a cycle after flr_req fell", f));
     flr_expected[f] = 0;
+    ref_model.flr_end(f);
   endtask
 
   // SOURCE PATTERNS

@@ -1,5 +1,5 @@
 NAMED_FILES := rtl/cm_top_sim.f dv/tb/named/tb.f
-NAMED_CHECK := python3 $(ROOT)/dv/tb/named/check_named.py
+NAMED_CHECK := python3 $(ROOT)/dv/scripts/check_entropy.py --expect named_expect.txt
 
 TESTS += named_dr14_ded
 named_dr14_ded.files := $(NAMED_FILES)
@@ -47,7 +47,7 @@ named_health.files := $(NAMED_FILES)
 named_health.top := tb_top
 named_health.seed := 7
 named_health.args := +TEST=health +MAX_CYCLES=80000
-named_health.post := $(NAMED_CHECK) --apt --min-blocks 10
+named_health.post := $(NAMED_CHECK) --min-blocks 10
 
 TESTS += named_zeroize
 named_zeroize.files := $(NAMED_FILES)

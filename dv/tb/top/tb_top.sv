@@ -228,8 +228,8 @@ module tb_top;
     ctrl.tx_ready_pct = 85;
     ctrl.credit_inf[CRED_CPLH] = 0;
     ctrl.credit_inf[CRED_CPLD] = 0;
-    ctrl.credit_init[CRED_CPLH] = 6;
-    ctrl.credit_init[CRED_CPLD] = 12;
+    ctrl.credit_init[CRED_CPLH] = 8;
+    ctrl.credit_init[CRED_CPLD] = 32;
     ctrl.return_max = 60;
     start_env();
     apply_reset(20);
@@ -260,7 +260,8 @@ module tb_top;
     check(ctrl.window_bytes >= 32 * blocks, "too few entropy bytes");
   endtask
 
-  task automatic test_random_all();
+  // Starved credits break the condition of the read bound on purpose
+  task automatic test_random_all(bit starved = 0);
     longint run_cycles = 40000;
     bit [15:0] pf = $urandom();
     void'($value$plusargs("RUN_CYCLES=%d", run_cycles));
@@ -273,18 +274,18 @@ module tb_top;
     ctrl.tx_ready_pct = $urandom_range(95, 50);
     ctrl.err_ready_pct = $urandom_range(90, 20);
     ctrl.rx_gap_pct = $urandom_range(30);
-    ctrl.credit_inf[CRED_CPLH] = $urandom_range(3) == 0;
-    ctrl.credit_inf[CRED_CPLD] = $urandom_range(3) == 0;
-    ctrl.credit_init[CRED_CPLH] = $urandom_range(16, 2);
-    ctrl.credit_init[CRED_CPLD] = $urandom_range(64, 4);
-    ctrl.return_max = $urandom_range(150, 10);
+    if (starved) begin
+      ctrl.credit_inf[CRED_CPLH]  = 0;
+      ctrl.credit_inf[CRED_CPLD]  = 0;
+      ctrl.credit_init[CRED_CPLH] = 3;
+      ctrl.credit_init[CRED_CPLD] = 12;
+      ctrl.return_min             = 4;
+      ctrl.return_max             = 118;
+    end else ctrl.random_credits();
     $display(
         "random_all: PF RID %h, first VF offset %0d, stride %0d, tx_ready %0d%%, err_ready %0d%%",
         pf, vif.first_vf_offset, vif.vf_stride, ctrl.tx_ready_pct, ctrl.err_ready_pct);
-    $display("random_all: CplH %0d%s, CplD %0d%s, credits back after %0d to %0d cycles",
-             ctrl.credit_init[CRED_CPLH], ctrl.credit_inf[CRED_CPLH] ? " (infinite)" : "",
-             ctrl.credit_init[CRED_CPLD], ctrl.credit_inf[CRED_CPLD] ? " (infinite)" : "",
-             ctrl.return_min, ctrl.return_max);
+    $display("random_all: %s", ctrl.credit_text());
     for (int f = 0; f < CM_NFUNC; f++) guest[f].random_be = 1;
     start_env();
     apply_reset(20);
@@ -396,6 +397,7 @@ module tb_top;
     noise.source[1].stuck = 1;
     noise.source[2].valid_pct = 0;
     noise.source[3].valid_pct = 0;
+    ref_model.pools_empty = 1;
     ctrl.tx_ready_pct = 85;
     ctrl.credit_inf[CRED_CPLH] = 0;
     ctrl.credit_inf[CRED_CPLD] = 0;
@@ -430,6 +432,78 @@ module tb_top;
     quiescent_checks(1, 17);
   endtask
 
+  // Register reads and bad requests that keep completions queued
+  task automatic completion_load(int f);
+    cm_req r;
+    while (traffic_on) begin
+      int pick = $urandom_range(9);
+      if (pick < 6) guest[f].reg_read(4 * $urandom_range(7), $urandom_range(2, 1), r);
+      else if (pick < 8) guest[f].bad_request(BAD_UNMAPPED);
+      else guest[f].bad_request($urandom_range(1) ? BAD_ACCESS_RULE : BAD_POISONED);
+      repeat ($urandom_range(4)) @(posedge clk);
+    end
+  endtask
+
+  // 32 held reads expire together at the edge of the credit condition
+  task automatic test_read_bound_edge();
+    cm_req held[$];
+    cm_req extra;
+    longint first_arrival;
+    set_sideband(1, CM_NVF, 16'h2400, 16'h0020, 16'h0002);
+    noise.source[0].stuck = 0;
+    noise.source[1].stuck = 1;
+    noise.source[2].valid_pct = 0;
+    noise.source[3].valid_pct = 0;
+    ref_model.pools_empty = 1;
+    ctrl.tx_ready_pct = $urandom_range(90, 60);
+    ctrl.credit_inf[CRED_CPLH] = 0;
+    ctrl.credit_inf[CRED_CPLD] = 0;
+    ctrl.credit_init[CRED_CPLH] = ctrl.bound_cplh;
+    ctrl.credit_init[CRED_CPLD] = ctrl.bound_cpld;
+    ctrl.return_min = ctrl.bound_return;
+    ctrl.return_max = ctrl.bound_return;
+    $display("read_bound_edge: tx_ready %0d%%, %s", ctrl.tx_ready_pct, ctrl.credit_text());
+    start_env();
+    apply_reset(20);
+    repeat (400) @(posedge clk);
+
+    // Held reads first, so that they arrive within a few cycles of each other
+    for (int f = 1; f <= 16; f++) begin
+      for (int k = 0; k < 2; k++) begin
+        cm_req r;
+        guest[f].max_inflight = 2;
+        guest[f].window_read(16, r);
+        held.push_back(r);
+      end
+    end
+    while (ctrl.np_queue.size() > 0) @(posedge clk);
+    first_arrival = held[0].arrival;
+    guest[17].window_read(16, extra);
+
+    // Load from every other function until the held reads are done
+    traffic_on = 1;
+    for (int f = 0; f < CM_NFUNC; f++) begin
+      if (f >= 1 && f <= 17) continue;
+      fork
+        automatic int g = f;
+        completion_load(g);
+      join_none
+    end
+    foreach (held[i]) wait_done(held[i], 4000);
+    repeat (200) @(posedge clk);
+    traffic_on = 0;
+
+    foreach (held[i])
+      check(held[i].header_dw[CM_EH_EXPIRED] && held[i].header_dw[7:0] == 0, $sformatf(
+            "held read %0d: header %h, expected empty and expired", i, held[i].header_dw));
+    check(extra.header_dw[CM_EH_BUSY], $sformatf(
+          "read beyond 32 held entries: header %h, expected busy", extra.header_dw));
+    $display(
+        "read_bound_edge: 32 held reads arrived over %0d cycles, %0d register and bad completions",
+        held[31].arrival - first_arrival, ctrl.cpls_checked - ctrl.window_cpls);
+    quiescent_checks(0, CM_NVF);
+  endtask
+
   // MAIN
   initial begin
     // Reset falls after time zero so that it is an edge the design sees
@@ -453,6 +527,8 @@ module tb_top;
       "random_all": test_random_all();
       "reset_mid_traffic": test_reset_mid_traffic();
       "read_bound": test_read_bound();
+      "read_bound_edge": test_read_bound_edge();
+      "credit_starved": test_random_all(1);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -37,3 +37,50 @@ top_read_bound.top := tb_top
 top_read_bound.seed := 5
 top_read_bound.args := +TEST=read_bound +MAX_CYCLES=40000
 top_read_bound.post := $(TB_TOP_CHECK) --expect-none
+
+TESTS += top_random_all_s3
+top_random_all_s3.files := $(TB_TOP_FILES)
+top_random_all_s3.top := tb_top
+top_random_all_s3.seed := 3
+top_random_all_s3.random_init := cm_top
+top_random_all_s3.args := +TEST=random_all +RUN_CYCLES=40000 +MAX_CYCLES=120000
+top_random_all_s3.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_random_all_s4
+top_random_all_s4.files := $(TB_TOP_FILES)
+top_random_all_s4.top := tb_top
+top_random_all_s4.seed := 4
+top_random_all_s4.random_init := cm_top
+top_random_all_s4.args := +TEST=random_all +RUN_CYCLES=40000 +MAX_CYCLES=120000
+top_random_all_s4.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_random_all_s5
+top_random_all_s5.files := $(TB_TOP_FILES)
+top_random_all_s5.top := tb_top
+top_random_all_s5.seed := 5
+top_random_all_s5.random_init := cm_top
+top_random_all_s5.args := +TEST=random_all +RUN_CYCLES=40000 +MAX_CYCLES=120000
+top_random_all_s5.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_random_all_s6
+top_random_all_s6.files := $(TB_TOP_FILES)
+top_random_all_s6.top := tb_top
+top_random_all_s6.seed := 6
+top_random_all_s6.random_init := cm_top
+top_random_all_s6.args := +TEST=random_all +RUN_CYCLES=40000 +MAX_CYCLES=120000
+top_random_all_s6.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_read_bound_edge
+top_read_bound_edge.files := $(TB_TOP_FILES)
+top_read_bound_edge.top := tb_top
+top_read_bound_edge.seed := 21
+top_read_bound_edge.args := +TEST=read_bound_edge +MAX_CYCLES=60000
+top_read_bound_edge.post := $(TB_TOP_CHECK) --expect-none
+
+TESTS += top_credit_starved
+top_credit_starved.files := $(TB_TOP_FILES)
+top_credit_starved.top := tb_top
+top_credit_starved.seed := 22
+top_credit_starved.random_init := cm_top
+top_credit_starved.args := +TEST=credit_starved +RUN_CYCLES=30000 +MAX_CYCLES=150000
+top_credit_starved.post := $(TB_TOP_CHECK) --min-blocks 1
