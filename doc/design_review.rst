@@ -231,11 +231,19 @@ Specification and design
    * - S5
      - The read bound assumes the controller returns completion credits.
        With 3 CplH credits returned up to 118 cycles late, reads completed
-       2,553 cycles after arrival.
+       up to 2,553 cycles after arrival.
      - budget
      - The specification states the credit condition, which a Root Port
        meets with infinite completion credits.
-     - top_read_bound, known issue
+     - top_read_bound_edge, top_credit_starved (figure only)
+   * - S7
+     - A read arriving while an earlier request of its function had already
+       claimed the pool's words was served at once, got nothing, and
+       completed empty with no flag.
+     - serious
+     - A new read is served at once only when no earlier request has
+       claimed the words and no older read waits; otherwise it waits.
+     - top_random_all_s1 to _s6, top_reset_mid_traffic, named_recover_reset
    * - S6
      - The translation cache had no way to report an unexpected completion.
      - minor

@@ -214,7 +214,8 @@ records did not fit in the queue. Internal errors have neither flag.
      - conditioner (known-answer test failed), always for function 0
 
 The queue holds 4 records. When it is full, an error sets a pending bit for
-its function and type, and its header is dropped. When space frees, one
+its function and type, and its header is dropped. Pending bits exist for
+functions 0 to 32, and an error of a function above 32 sets the PF's bit. When space frees, one
 overflow record is sent for each pending bit, lowest function first and then
 lowest type, after the records already queued. While the queue has room,
 overflow records enter it ahead of new errors, one per cycle. The controller
@@ -590,7 +591,10 @@ followed by the valid data words and then zero fill.
 
 - L = 1 gets the header alone at once and uses no entry. It does not mark the
   function active.
-- If the pool is not empty, the read takes min(level, L - 1) words at once.
+- If the pool is not empty, no older read of the function waits and no
+  earlier request of the function has claimed the pool's words, the read
+  takes min(level, L - 1) words at once. Otherwise it is treated as a read
+  on an empty pool.
 - If the pool is empty and an entry is free and the function holds fewer
   entries than its limit, the read waits. It completes when its pool becomes
   non-empty, oldest first within a function, or at its deadline, 1,536 cycles
@@ -601,10 +605,14 @@ followed by the valid data words and then zero fill.
 - Arrival is the cycle the read's header beat is accepted on RX. The first
   beat of its completion leaves on TX at most 2,000 cycles later, under any
   request load, while the controller grants at least 8 completion header
-  credits and returns each within 64 cycles (a Root Port advertises
+  credits and 32 completion data credits and returns each within 64 cycles
+  (a Root Port advertises
   infinite completion credits, which meets this). Completion credits held
   back longer than that delay every completion, and the bound then no
   longer holds.
+
+A completion of 2 DW or more with no valid bytes always has the busy,
+expired or reset flag set, or lost words to double errors.
 
 Words are delivered in pool order. A word read with a double error is
 dropped, and the read packs the words that remain, so its valid byte count

@@ -33,8 +33,10 @@ Targets not met or not measured
   share) are not measured at the top level yet. Fairness at 3% is out of
   reach for weight-1 VFs at block granularity (design review, DR15).
 - The 2,000-cycle read bound holds only while the controller grants at least
-  8 completion header credits and returns each within 64 cycles. With 3
-  credits returned up to 118 cycles late, a probe measured 2,553 cycles.
+  8 completion header and 32 data credits and returns each within 64
+  cycles. With 3 header credits returned up to 118 cycles late, a read
+  completed 2,429 cycles after arrival (``make test-top_credit_starved``),
+  and a random run with a different seed reached 2,553.
 
 Weaknesses
 ==========
@@ -44,18 +46,17 @@ Weaknesses
 - The pool manager accepts one take (held read or ring) every three cycles,
   and in a cycle where a zeroize sweep takes its guaranteed access, all
   normal SRAM access waits, not only that bank's.
-- A woken held read completes empty, instead of waiting again, if another
-  read of the same function drained the pool between the wake and the
-  grant. The tracker delays wakes after each grant so that this cannot
-  happen with the present pool timing.
+- A woken held read would complete empty, instead of waiting again, if
+  another request drained the pool between the wake and the grant. The
+  tracker holds a function's pool unavailable from a request until two
+  cycles after its grant, which covers the present pool's flag lag. The
+  top-level reference model flags any such completion.
 - A pool that stops accepting take requests stalls completions of every
   function, because the tracker completes reads through one ordered path.
 - An HRT_CFG write also applies to up to four reads already queued inside
   the tracker.
 - A window read already queued in RX decode when an FLR starts can reach the
   tracker after ``flr_done``. It still gets exactly one completion.
-- An error reported for a function number above 32 is counted under the
-  PF's pending bits.
 - After a one-beat TLP the TX arbiter waits a cycle before granting the same
   port or credit type again.
 - Expired held-read completions have strict priority only once completion
