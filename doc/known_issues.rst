@@ -8,8 +8,14 @@ yet built and known weakness of the block as it stands.
 Failing tests
 =============
 
-None. A test listed here may fail without failing ``make test``; the test
-runner reads this list.
+A test listed here may fail without failing ``make test``; the test runner
+reads this list.
+
+- ``top_fairness``: with 32 read-fed VFs at weights 1 to 8, weight-8 VF 23
+  receives 44 blocks against a share of 42.2 (+4.2%, target 3%), and at
+  another seed weight-7 VFs receive 35 against 36.9. A scheduler that
+  follows the refill rules of the specification exactly stays within 1.84%
+  on the same total, so the refill pick deviates by up to two blocks.
 
 Features not built
 ==================
@@ -29,9 +35,13 @@ Features not built
 Targets not met or not measured
 ===============================
 
-- Throughput (0.95 output bits per cycle) and fairness (3% of the weighted
-  share) are not measured at the top level yet. Fairness at 3% is out of
-  reach for weight-1 VFs at block granularity (design review, DR15).
+- Fairness (3% of the weighted share over 200,000 cycles): missed, see
+  ``top_fairness`` above. Thirteen VFs whose share is below 33 blocks miss
+  it at block granularity, by 4.2% to 5.3% (design review, DR15). The test
+  prints each of them. Throughput (0.973 bits per cycle,
+  ``make test-top_throughput``) and idle release (756 cycles,
+  ``make test-top_idle_release``) meet their targets with read-fed
+  functions only, because the DMA ring engine is not built.
 - The 2,000-cycle read bound holds only while the controller grants at least
   8 completion header and 32 data credits and returns each within 64
   cycles. With 3 header credits returned up to 118 cycles late, a read

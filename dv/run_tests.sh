@@ -8,7 +8,8 @@ shift
 root=$(cd "$(dirname "$0")/.." && pwd)
 logs=$root/build/logs
 mkdir -p "$logs"
-known=$(awk '/^Failing tests/ {on = 1; next} /^[A-Za-z]/ && on && !/^-/ {on = 0}
+known=$(awk '/^Failing tests$/ {on = 1; rules = 0; next}
+  on && /^=+$/ {if (++rules == 2) on = 0; next}
   on && /^- ``[a-z0-9_]+``/ {gsub(/^- ``|``.*$/, ""); print}' "$root/doc/known_issues.rst")
 
 run_one() {

@@ -504,6 +504,8 @@ module tb_top;
     quiescent_checks(0, CM_NVF);
   endtask
 
+  `include "perf_tests.svh"
+
   // MAIN
   initial begin
     // Reset falls after time zero so that it is an edge the design sees
@@ -529,6 +531,9 @@ module tb_top;
       "read_bound": test_read_bound();
       "read_bound_edge": test_read_bound_edge();
       "credit_starved": test_random_all(1);
+      "throughput": test_throughput();
+      "fairness": test_fairness();
+      "idle_release": test_idle_release();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

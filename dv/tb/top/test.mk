@@ -84,3 +84,24 @@ top_credit_starved.seed := 22
 top_credit_starved.random_init := cm_top
 top_credit_starved.args := +TEST=credit_starved +RUN_CYCLES=30000 +MAX_CYCLES=150000
 top_credit_starved.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_throughput
+top_throughput.files := $(TB_TOP_FILES)
+top_throughput.top := tb_top
+top_throughput.seed := 31
+top_throughput.args := +TEST=throughput +MAX_CYCLES=230000
+top_throughput.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_fairness
+top_fairness.files := $(TB_TOP_FILES)
+top_fairness.top := tb_top
+top_fairness.seed := 32
+top_fairness.args := +TEST=fairness +MAX_CYCLES=230000
+top_fairness.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_idle_release
+top_idle_release.files := $(TB_TOP_FILES)
+top_idle_release.top := tb_top
+top_idle_release.seed := 33
+top_idle_release.args := +TEST=idle_release +MAX_CYCLES=70000
+top_idle_release.post := $(TB_TOP_CHECK) --min-blocks 1
