@@ -62,3 +62,4 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+include dv/model/model.mk
