@@ -721,6 +721,46 @@ another function), resets the pointers and then sweeps. Held reads waiting
 on the pool stay waiting and complete at their deadline or when refill
 resumes.
 
+Translation and invalidation
+============================
+
+The translation cache and the DMA ring engine are not built yet. Their rules
+are fixed here because the protocol models check them and the units will be
+built to them.
+
+- A ring write takes its sequence number at the final lookup, after its
+  entry is staged. The ring engine reports the oldest number in flight, and
+  a number retires when the TX arbiter takes its write or the write is
+  dropped (FLR, ring shutdown, bus mastering off, ATS enable falling).
+- An invalidation clears every matching entry and marks overlapping
+  outstanding requests stale in one cycle. A translation completion handed
+  over in that cycle is discarded if it matches the invalidation. The
+  invalidation then records the newest number given, waits until every
+  write up to it has retired, and enqueues its completion.
+- A clear is visible to a final lookup in the same cycle. A final-lookup hit
+  on a cleared page that has not been numbered yet is cancelled, and its
+  staged entry is discarded.
+- Invalidate requests are always accepted, so RX never waits on TX for
+  them. The cache keeps a pending bit per function and ITag (33 x 32). When
+  the address queue of 4 is full, a request sets its pending bit instead. A
+  function with pending bits is served by clearing all of its entries and
+  marking all of its outstanding requests stale, then draining as above, and
+  one completion is enqueued for each ITag pending when that sweep started.
+  An ITag that becomes pending during a sweep waits for a later sweep.
+- When a function's ATS enable falls, the cache clears all of its entries
+  and marks its outstanding requests stale, and the ring engine drops its
+  numbered writes not yet taken by the TX arbiter. No lookup for the
+  function is made until this is done. A translated write taken before the
+  fall is still sent.
+- An FLR does not remove queued invalidate requests, and their completions
+  are still sent.
+- Tags are {generation, slot}. A timed-out slot is not reused until its late
+  completion arrives or a second timeout interval passes. A completion whose
+  slot, generation or function does not match an outstanding request is
+  discarded and reported as an unexpected completion.
+- The MSI-X message of a ring threshold is requested only after the TX
+  arbiter takes the write-back.
+
 Ordering
 ========
 
