@@ -236,6 +236,23 @@ Specification and design
      - The specification states the credit condition, which a Root Port
        meets with infinite completion credits.
      - top_read_bound_edge, top_credit_starved (figure only)
+   * - P1
+     - A translation completion answered before a remap is passed on the
+       link by the invalidate and handed over in the cycle after the clear.
+       It is installed before its request is marked stale, and a write uses
+       it after the invalidate completion.
+     - serious
+     - Clearing and marking stale happen in one cycle, and the clear wins
+       over a completion handed over in that cycle.
+     - cycle model (``make model``); test plan
+   * - P2
+     - A final lookup samples the cache in the cycle of the clear, or holds
+       its hit in the second stage behind a full output queue, and gets its
+       number after the invalidation recorded the newest number.
+     - serious
+     - The clear reaches a first-stage lookup in the same cycle and cancels
+       a hit held in the second stage.
+     - cycle model; test plan
    * - S7
      - A read arriving while an earlier request of its function had already
        claimed the pool's words was served at once, got nothing, and

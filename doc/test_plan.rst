@@ -102,6 +102,11 @@ These cases wait for the DMA ring engine, the translation cache and MSI-X.
 - Six or more invalidate requests while posted credits are withheld: RX
   keeps accepting and every invalidate gets exactly one completion (R4).
 - An unexpected translation completion reported once (S6).
+- A completion for a page handed over in the cycle after an invalidation's
+  clear, and a final lookup in the cycle of the clear or held behind a full
+  output queue: no write uses the old translation after the invalidate
+  completion (P1, P2). The protocol models document lists these cases with
+  their stimulus.
 - A ring wrap whose next page faults, and an invalidation crossing an
   outstanding request for the same page.
 - Throughput with four healthy sources and every function demanding, with
