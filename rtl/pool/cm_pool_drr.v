@@ -253,7 +253,8 @@ module cm_pool_drr (
         end
       end
 
-      // Deficit of an ineligible function is held, capped at one grant
+      // An ineligible function earns nothing and keeps its deficit, which so
+      // stays below one grant plus one quantum.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           deficit_q[f] <= {DEFICIT_W{1'b0}};
@@ -263,8 +264,6 @@ module cm_pool_drr (
           deficit_q[f] <= deficit_q[f] - grant_bytes;
         end else if (pick_state_q == PK_SEL && req_q == {CM_NFUNC{1'b0}} && round_q[f]) begin
           deficit_q[f] <= deficit_q[f] + quantum;
-        end else if (!elig_q[f] && deficit_q[f] > grant_bytes) begin
-          deficit_q[f] <= grant_bytes;
         end
       end
 

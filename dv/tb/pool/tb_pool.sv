@@ -509,9 +509,10 @@ module tb_pool;
 
   // DRR REFERENCE
   // Returns the function a digest goes to when every function in the set is
-  // eligible; keep chooses the rule for an ineligible function's deficit.
-  int drr_deficit[2][NFUNC];
-  int drr_next[2];
+  // eligible. The policy is the rule for an ineligible function's deficit:
+  // 0 clears it, 1 keeps it whole, 2 caps it at one grant.
+  int drr_deficit[3][NFUNC];
+  int drr_next[3];
 
   function automatic int drr_pick(int policy, bit eligible[NFUNC]);
     bit any = 0;
@@ -519,7 +520,7 @@ module tb_pool;
       any |= eligible[f];
       if (!eligible[f]) begin
         if (policy == 0) drr_deficit[policy][f] = 0;
-        else if (drr_deficit[policy][f] > 32) drr_deficit[policy][f] = 32;
+        else if (policy == 2 && drr_deficit[policy][f] > 32) drr_deficit[policy][f] = 32;
       end
     end
     if (!any) return -1;
@@ -785,6 +786,94 @@ module tb_pool;
     drain_streams();
   endtask
 
+  task automatic test_lapse();
+    // Short activity lapses between digests, aimed at functions carrying more than a grant
+    bit eligible[NFUNC];
+    int active[$];
+    int blocks[3][NFUNC];
+    int checked = 0;
+    int carried = 0;
+    int lost = 0;
+    active = '{1, 2, 3, 4, 5, 6, 7, 8};
+    foreach (drr_deficit[i]) begin
+      drr_deficit[i] = '{default: 0};
+      drr_next[i] = 0;
+    end
+    foreach (active[i]) begin
+      int f = active[i];
+      set_cfg(f, 1 + f % 8, 64);
+      eligible[f] = 1;
+      hrt_pool_wait[f] = 1;
+      reader_on[f] = 1;
+    end
+    drr_order.delete();
+
+    for (int phase = 0; phase < 80; phase++) begin
+      int target = drr_order.size() + $urandom_range(6, 1);
+      int lapsed = -1;
+      int most = 32;
+
+      // Digests while every function is eligible
+      source_on = 1;
+      while (drr_order.size() < target) @(posedge clk);
+      source_on = 0;
+      while (drr_order.size() < digests_sent || cnd_pool_valid) @(posedge clk);
+      repeat (10) @(posedge clk);
+
+      while (checked < drr_order.size()) begin
+        int want = drr_pick(1, eligible);
+        int other = drr_pick(2, eligible);
+        blocks[1][want]++;
+        blocks[2][other]++;
+        checks++;
+        if (drr_order[checked] != want) begin
+          fail($sformatf(
+               "digest %0d went to pool %0d, weighted DRR with kept deficits picks %0d",
+               checked,
+               drr_order[checked],
+               want
+               ));
+          break;
+        end
+        checked++;
+      end
+      if (errors != 0) break;
+
+      // Lapse of the function with the most deficit, or of a random one
+      foreach (active[i]) begin
+        if (drr_deficit[1][active[i]] > most) begin
+          most   = drr_deficit[1][active[i]];
+          lapsed = active[i];
+        end
+      end
+      if (lapsed < 0) lapsed = active[$urandom_range(active.size()-1, 0)];
+      else begin
+        carried++;
+        lost += most - 32;
+      end
+      hrt_pool_wait[lapsed] = 0;
+      repeat ($urandom_range(40, 2)) @(posedge clk);
+      hrt_pool_wait[lapsed] = 1;
+      if (drr_deficit[2][lapsed] > 32) drr_deficit[2][lapsed] = 32;
+      repeat (5) @(posedge clk);
+    end
+
+    $display(
+        "lapse: %0d digests checked, %0d lapses with a deficit above one grant, %0d bytes kept",
+        checked, carried, lost);
+    foreach (active[i]) begin
+      int f = active[i];
+      $display("pool %0d weight %0d: %0d digests, reference with deficit capped at a grant %0d", f,
+               weight[f], blocks[1][f], blocks[2][f]);
+    end
+    checks++;
+    if (carried < 20) fail($sformatf("only %0d lapses hit a deficit above one grant", carried));
+    foreach (active[i]) reader_on[active[i]] = 0;
+    repeat (300) @(posedge clk);
+    hrt_pool_wait = '0;
+    drain_streams();
+  endtask
+
   task automatic test_ring_cap();
     for (int c = 2; c <= 3; c++) begin
       int f = 8 + c;
@@ -953,6 +1042,7 @@ module tb_pool;
       "zero_race": test_zero_race();
       "ecc": test_ecc();
       "starve": test_starve();
+      "lapse": test_lapse();
       "ring_cap": test_ring_cap();
       "flr_pair": test_flr_pair();
       "reset": test_reset();

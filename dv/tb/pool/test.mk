@@ -1,4 +1,4 @@
-POOL_TESTS := drr cap_b2b wait_refill zero_race ecc starve ring_cap flr_pair reset
+POOL_TESTS := drr cap_b2b wait_refill zero_race ecc starve lapse ring_cap flr_pair reset
 
 TESTS += $(addprefix pool_,$(POOL_TESTS))
 
