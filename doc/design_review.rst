@@ -149,8 +149,8 @@ Second review
        reads, its deficit is cleared each time, and it never collects the
        32 bytes of a block, so every read returns empty.
      - serious
-     - An ineligible function keeps its deficit, capped at one grant, and
-       only reset, FLR and zeroize clear it.
+     - An ineligible function keeps its deficit, and only reset, FLR and
+       zeroize clear it.
      - pool_starve
    * - R2
      - ATS enable is cleared and set again while the cache still holds a
@@ -253,6 +253,16 @@ Specification and design
      - The clear reaches a first-stage lookup in the same cycle and cancels
        a hit held in the second stage.
      - cycle model; test plan
+   * - S8
+     - With the deficit of an ineligible function capped at one grant, a
+       read-fed VF that drops out of the active set for a few cycles loses
+       the part of a quantum it carries. Weights 5 to 7 lose up to three
+       blocks in 200,000 cycles, which go to weight 8, and a weight-8 VF
+       ends 4.2% over its share.
+     - serious (fairness target)
+     - No cap: the function earns nothing while ineligible, so its deficit
+       stays below one grant plus one quantum.
+     - pool_lapse, top_fairness
    * - S7
      - A read arriving while an earlier request of its function had already
        claimed the pool's words was served at once, got nothing, and

@@ -698,10 +698,13 @@ chosen by weighted deficit round robin.
   does, every eligible function earns its quantum in one step. A function
   with an enabled ring is granted digests two at a time when its deficit
   covers two blocks (64 bytes), and is charged for two.
-- A function that is not eligible earns nothing and keeps its deficit,
-  capped at one grant (32 bytes, or 64 with an enabled ring). The deficit is cleared by reset, FLR and zeroize.
-  Clearing it whenever a function went idle would starve a guest that reads
-  one word at a time with gaps longer than the active time.
+- A function that is not eligible earns nothing and keeps its deficit, so
+  the deficit stays below one grant plus one quantum. Reset, FLR and
+  zeroize clear it. Clearing it whenever a function went idle would starve a
+  guest that reads one word at a time with gaps longer than the active time,
+  and capping it at one grant would take from weights 5 to 7 the part of a
+  quantum they carry whenever a function drops out for a moment.
+- The 512 active cycles count from the cycle the tracker takes the read.
 - The level counts committed words only and rises when the eighth word of a
   digest is written.
 - While a function has a held read waiting, ring transfers take nothing from

@@ -11,11 +11,7 @@ Failing tests
 A test listed here may fail without failing ``make test``; the test runner
 reads this list.
 
-- ``top_fairness``: with 32 read-fed VFs at weights 1 to 8, weight-8 VF 23
-  receives 44 blocks against a share of 42.2 (+4.2%, target 3%), and at
-  another seed weight-7 VFs receive 35 against 36.9. A scheduler that
-  follows the refill rules of the specification exactly stays within 1.84%
-  on the same total, so the refill pick deviates by up to two blocks.
+None at present.
 
 Features not built
 ==================
@@ -35,10 +31,11 @@ Features not built
 Targets not met or not measured
 ===============================
 
-- Fairness (3% of the weighted share over 200,000 cycles): missed, see
-  ``top_fairness`` above. Thirteen VFs whose share is below 33 blocks miss
-  it at block granularity, by 4.2% to 5.3% (design review, DR15). The test
-  prints each of them. Throughput (0.973 bits per cycle,
+- Fairness (3% of the weighted share over 200,000 cycles): every VF whose
+  share is above 33 blocks stays within 1.84% (``make test-top_fairness``),
+  but 9 of the 32 VFs, whose shares are 5 to 16 blocks, miss it by 4.2% to
+  5.3% at block granularity (design review, DR15). The test prints each of
+  them. Throughput (0.973 bits per cycle,
   ``make test-top_throughput``) and idle release (756 cycles,
   ``make test-top_idle_release``) meet their targets with read-fed
   functions only, because the DMA ring engine is not built.
