@@ -45,15 +45,22 @@ item.
 
 ## Results
 
+Figures from the make targets named beside them, on this design as it
+stands. The DMA ring engine is not built, so every function is read-fed.
+
 | figure | value | make target |
 |---|---|---|
-| tests | 46 passed, 0 failed | `make test` |
+| tests | 61 passed, 0 failed | `make test` |
 | delivered blocks matching SHA-256 of a logged window | 20 of 20 (PF and VF 1, one source) | `make test-top_first_proof` |
-| held-read completion, worst from arrival | 1,581 cycles (bound 2,000) | `make test-top_reset_mid_traffic` |
+| output rate, four healthy sources, 33 functions reading | 0.973 bits per cycle over 200,000 cycles (target 0.95) | `make test-top_throughput` |
+| fairness, 32 VFs at weights 1 to 8 | within 1.84% for every share above 33 blocks; 9 smaller shares miss 3% at block granularity | `make test-top_fairness` |
+| idle VF's share released | 756 cycles (target 2,000) | `make test-top_idle_release` |
+| held read, arrival to first completion beat, 32 reads expiring together | 1,780 cycles at the edge of the credit condition (bound 2,000) | `make test-top_read_bound_edge` |
+| FLR of a VF, all sources failed | 518 cycles (bound 4,000) | `make test-named_flr` |
 | conditioner capacity, four saturated sources | 200 cycles per window (need 256) | `make test-cnd_rate` |
-| whole block, slow corner, 480 MHz | worst slack +71 ps, 49,843 um^2 | `make synth-unit UNIT=cm_top` |
-| conditioner alone, slow corner, 480 MHz | met | `make synth-unit UNIT=cm_cnd` |
-| mutants | 20 killed, 1 waived, of 21 | `make mutants` |
+| whole block at the slow corner, 480 MHz | met, worst slack +35 ps; 49,800 um^2 of cells | `make synth-unit UNIT=cm_top` |
+| conditioner alone at the slow corner, 480 MHz | met, worst slack +205 ps from its block input, +18 ps on the round-constant path in the layout estimate | `make synth-unit UNIT=cm_cnd` |
+| mutants | 21 killed and 1 waived, of 22 | `make mutants` |
 
 ## Use
 
