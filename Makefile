@@ -14,10 +14,10 @@ include $(sort $(wildcard dv/tb/*/test.mk))
 
 .PHONY: all ci test lint elab format mutants clean list-tests
 
-all: lint test elab
+all: ci
 
 # The command the CI runs
-ci: lint test elab mutants
+ci: lint elab mutants test
 
 list-tests:
 	@echo $(TESTS)

@@ -71,9 +71,9 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall`, slang and Verible formatting on the
-whole design), `make test` (every unit and top-level test, with assertions
-on), `make elab` (the synthesis tool's structural check of the whole design)
-and `make mutants`. A single test runs with `make test-<name>`, and
+whole design), `make elab` (the synthesis tool's structural check of the
+whole design), `make mutants` and `make test` (every unit and top-level
+test, with assertions on). A single test runs with `make test-<name>`, and
 `make list-tests` names them. The protocol models run with `make model`,
 outside CI.
 
