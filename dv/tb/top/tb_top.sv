@@ -1,59 +1,7 @@
 module tb_top;
   import cm_dv_pkg::*;
 
-  logic clk = 1'b0;
-  always #2 clk = ~clk;
-
-  cm_top_if vif (.clk(clk));
-
-  cm_top u_cm_top (
-      .clk            (clk),
-      .rst_n          (vif.rst_n),
-      .rx_valid       (vif.rx_valid),
-      .rx_ready       (vif.rx_ready),
-      .rx_sop         (vif.rx_sop),
-      .rx_eop         (vif.rx_eop),
-      .rx_data        (vif.rx_data),
-      .rx_func        (vif.rx_func),
-      .rx_np_ok       (vif.rx_np_ok),
-      .tx_valid       (vif.tx_valid),
-      .tx_ready       (vif.tx_ready),
-      .tx_sop         (vif.tx_sop),
-      .tx_eop         (vif.tx_eop),
-      .tx_data        (vif.tx_data),
-      .cred_ph_limit  (vif.cred_ph_limit),
-      .cred_pd_limit  (vif.cred_pd_limit),
-      .cred_nph_limit (vif.cred_nph_limit),
-      .cred_npd_limit (vif.cred_npd_limit),
-      .cred_cplh_limit(vif.cred_cplh_limit),
-      .cred_cpld_limit(vif.cred_cpld_limit),
-      .cred_ph_inf    (vif.cred_ph_inf),
-      .cred_pd_inf    (vif.cred_pd_inf),
-      .cred_nph_inf   (vif.cred_nph_inf),
-      .cred_npd_inf   (vif.cred_npd_inf),
-      .cred_cplh_inf  (vif.cred_cplh_inf),
-      .cred_cpld_inf  (vif.cred_cpld_inf),
-      .flr_req        (vif.flr_req),
-      .flr_done       (vif.flr_done),
-      .bus_master_en  (vif.bus_master_en),
-      .msix_en        (vif.msix_en),
-      .msix_fmask     (vif.msix_fmask),
-      .ats_en         (vif.ats_en),
-      .vf_enable      (vif.vf_enable),
-      .num_vfs        (vif.num_vfs),
-      .pf_rid         (vif.pf_rid),
-      .first_vf_offset(vif.first_vf_offset),
-      .vf_stride      (vif.vf_stride),
-      .err_valid      (vif.err_valid),
-      .err_ready      (vif.err_ready),
-      .err_func       (vif.err_func),
-      .err_type       (vif.err_type),
-      .err_hdr_valid  (vif.err_hdr_valid),
-      .err_overflow   (vif.err_overflow),
-      .err_hdr        (vif.err_hdr),
-      .src_bit        (vif.src_bit),
-      .src_valid      (vif.src_valid)
-  );
+  `include "harness.svh"
 
   cm_ref_model   ref_model;
   cm_ctrl_model  ctrl;
