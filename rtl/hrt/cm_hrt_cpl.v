@@ -26,6 +26,7 @@ module cm_hrt_cpl (
     output wire [ 3:0] hrt_pool_req_words,
     input  wire        pool_hrt_gnt_valid,
     input  wire [ 3:0] pool_hrt_gnt_words,
+    input  wire        pool_hrt_gnt_blocked,
     input  wire        pool_hrt_word_valid,
     input  wire [31:0] pool_hrt_word_data,
     input  wire        pool_hrt_word_bad,
@@ -140,19 +141,20 @@ module cm_hrt_cpl (
   // and word slots are promised at the request, so neither FIFO can overflow.
   wire             gnt_empty;
   wire [CNT_W-1:0] gnt_words;
+  wire             gnt_blocked;
   wire             gnt_pop;
 
   cm_fifo #(
-      .WIDTH(CNT_W),
+      .WIDTH(CNT_W + 1),
       .DEPTH(INFL_DEPTH),
       .AW   (INFL_AW)
   ) u_gnt_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (pool_hrt_gnt_valid),
-      .push_data(pool_hrt_gnt_words),
+      .push_data({pool_hrt_gnt_blocked, pool_hrt_gnt_words}),
       .pop      (gnt_pop),
-      .pop_data (gnt_words),
+      .pop_data ({gnt_blocked, gnt_words}),
       .full     (),
       .empty    (gnt_empty),
       .count    ()
@@ -180,9 +182,10 @@ module cm_hrt_cpl (
 
   // COLLECTOR
   reg                  have_grant_q;
+  reg                  blocked_q;  // the pool refused the take: FLR or zeroize
   reg  [    CNT_W-1:0] remaining_q;
   reg  [    CNT_W-1:0] count_q;
-  reg  [CM_WORD_W-1:0] buf_q                    [0:WORDS-1];
+  reg  [CM_WORD_W-1:0] buf_q                                                   [0:WORDS-1];
 
   wire                 rec_full;
   wire                 head_valid = ~infl_empty;
@@ -200,15 +203,18 @@ module cm_hrt_cpl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       have_grant_q <= 1'b0;
+      blocked_q    <= 1'b0;
       remaining_q  <= {CNT_W{1'b0}};
       count_q      <= {CNT_W{1'b0}};
     end else begin
       if (finish) begin
         have_grant_q <= 1'b0;
+        blocked_q    <= 1'b0;
         count_q      <= {CNT_W{1'b0}};
       end else begin
         if (gnt_pop) begin
           have_grant_q <= 1'b1;
+          blocked_q    <= gnt_blocked;
           remaining_q  <= gnt_words;
         end
         if (word_pop) begin
@@ -265,7 +271,7 @@ module cm_hrt_cpl (
   assign rec_hdr[CM_EH_STATE_LO+:8] = sfe_src_state;
   assign rec_hdr[CM_EH_BUSY] = head_busy;
   assign rec_hdr[CM_EH_EXPIRED] = head_expired;
-  assign rec_hdr[CM_EH_RESET] = head_reset;
+  assign rec_hdr[CM_EH_RESET] = head_reset | blocked_q;
   assign rec_hdr[CM_EH_CND_OK] = cnd_kat_ok;
   assign rec_hdr[CM_DW_W-1:CM_EH_CND_OK+1] = {(CM_DW_W - CM_EH_CND_OK - 1) {1'b0}};
 

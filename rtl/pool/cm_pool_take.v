@@ -10,6 +10,7 @@ module cm_pool_take (
     input  wire [ 3:0] hrt_pool_req_words,
     output reg         pool_hrt_gnt_valid,
     output reg  [ 3:0] pool_hrt_gnt_words,
+    output reg         pool_hrt_gnt_blocked,
     output wire [32:0] pool_hrt_nonempty,
     input  wire [32:0] hrt_pool_wait,
 
@@ -131,27 +132,29 @@ module cm_pool_take (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pool_hrt_gnt_valid <= 1'b0;
-      pool_hrt_gnt_words <= 4'd0;
-      pool_dma_gnt_valid <= 1'b0;
-      pool_dma_gnt_ok    <= 1'b0;
-      hrt_job_push       <= 1'b0;
-      dma_job_push       <= 1'b0;
-      job_data           <= 20'd0;
-      take_valid         <= 1'b0;
-      take_func          <= {CM_FUNC_W{1'b0}};
-      take_words         <= 5'd0;
+      pool_hrt_gnt_valid   <= 1'b0;
+      pool_hrt_gnt_words   <= 4'd0;
+      pool_hrt_gnt_blocked <= 1'b0;
+      pool_dma_gnt_valid   <= 1'b0;
+      pool_dma_gnt_ok      <= 1'b0;
+      hrt_job_push         <= 1'b0;
+      dma_job_push         <= 1'b0;
+      job_data             <= 20'd0;
+      take_valid           <= 1'b0;
+      take_func            <= {CM_FUNC_W{1'b0}};
+      take_words           <= 5'd0;
     end else begin
-      pool_hrt_gnt_valid <= req_s2 && !dma_s2;
-      pool_hrt_gnt_words <= hrt_words[3:0];
-      pool_dma_gnt_valid <= req_s2 && dma_s2;
-      pool_dma_gnt_ok    <= dma_ok;
-      hrt_job_push       <= take_s2 && !dma_s2;
-      dma_job_push       <= take_s2 && dma_s2;
-      job_data           <= {func_s2, rd_ptr_s2, grant_s2};
-      take_valid         <= take_s2;
-      take_func          <= func_s2;
-      take_words         <= grant_s2;
+      pool_hrt_gnt_valid   <= req_s2 && !dma_s2;
+      pool_hrt_gnt_words   <= hrt_words[3:0];
+      pool_hrt_gnt_blocked <= blocked_s2;
+      pool_dma_gnt_valid   <= req_s2 && dma_s2;
+      pool_dma_gnt_ok      <= dma_ok;
+      hrt_job_push         <= take_s2 && !dma_s2;
+      dma_job_push         <= take_s2 && dma_s2;
+      job_data             <= {func_s2, rd_ptr_s2, grant_s2};
+      take_valid           <= take_s2;
+      take_func            <= func_s2;
+      take_words           <= grant_s2;
     end
   end
 

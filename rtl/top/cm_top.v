@@ -135,6 +135,7 @@ module cm_top (
   wire [   3:0] hrt_pool_req_words;
   wire          pool_hrt_gnt_valid;
   wire [   3:0] pool_hrt_gnt_words;
+  wire          pool_hrt_gnt_blocked;
   wire          pool_hrt_word_valid;
   wire [  31:0] pool_hrt_word_data;
   wire          pool_hrt_word_bad;
@@ -358,6 +359,7 @@ module cm_top (
       .hrt_pool_req_words(hrt_pool_req_words),
       .pool_hrt_gnt_valid(pool_hrt_gnt_valid),
       .pool_hrt_gnt_words(pool_hrt_gnt_words),
+      .pool_hrt_gnt_blocked(pool_hrt_gnt_blocked),
       .pool_hrt_word_valid(pool_hrt_word_valid),
       .pool_hrt_word_data(pool_hrt_word_data),
       .pool_hrt_word_bad(pool_hrt_word_bad),
@@ -410,6 +412,7 @@ module cm_top (
       .hrt_pool_req_words(hrt_pool_req_words),
       .pool_hrt_gnt_valid(pool_hrt_gnt_valid),
       .pool_hrt_gnt_words(pool_hrt_gnt_words),
+      .pool_hrt_gnt_blocked(pool_hrt_gnt_blocked),
       .pool_hrt_word_valid(pool_hrt_word_valid),
       .pool_hrt_word_data(pool_hrt_word_data),
       .pool_hrt_word_bad(pool_hrt_word_bad),

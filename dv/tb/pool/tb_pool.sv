@@ -26,6 +26,7 @@ module tb_pool;
   logic [  3:0] hrt_pool_req_words = '0;
   logic         pool_hrt_gnt_valid;
   logic [  3:0] pool_hrt_gnt_words;
+  logic         pool_hrt_gnt_blocked;
   logic         pool_hrt_word_valid;
   logic [ 31:0] pool_hrt_word_data;
   logic         pool_hrt_word_bad;
@@ -362,6 +363,8 @@ module tb_pool;
     while (!pool_hrt_gnt_valid) @(posedge clk);
     granted = pool_hrt_gnt_words;
     granted_to[f] += granted;
+    checks++;
+    if (pool_hrt_gnt_blocked && granted != 0) fail("a refused take carries words");
     if (model_on) begin
       int low = zeroizing[f] ? 0 : (words < level_accept ? words : level_accept);
       int high = zeroizing[f] ? 0 : (words < pool_q[f].size() ? words : pool_q[f].size());
