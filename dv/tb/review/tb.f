@@ -1,0 +1,5 @@
++incdir+../../../rtl/include
++incdir+../../models
++incdir+../top
+../../models/cm_top_if.sv
+tb_review.sv
