@@ -263,6 +263,28 @@ Specification and design
      - No cap: the function earns nothing while ineligible, so its deficit
        stays below one grant plus one quantum.
      - pool_lapse, top_fairness
+   * - S9
+     - An FLR or a PF zeroize starting just after a window read was judged
+       servable from a non-empty pool made the pool refuse the take, and the
+       read completed empty with no flag.
+     - minor
+     - The pool marks a refused take, and the completion carries the reset
+       flag.
+     - review_flr_race, review_zero_race
+   * - S10
+     - A held read that expires while other completions are already inside
+       the tracker leaves behind up to nine of them.
+     - minor
+     - None yet; listed as a known issue. The delay fits the read bound's
+       margin.
+     - review_expired_order (failing)
+   * - S11
+     - A guest that sends more reads than its held-read limit to a full pool
+       gets busy completions, because an outstanding request claims the
+       whole pool.
+     - minor
+     - None yet; listed as a known issue.
+     - review_burst (failing)
    * - S7
      - A read arriving while an earlier request of its function had already
        claimed the pool's words was served at once, got nothing, and

@@ -585,16 +585,17 @@ followed by the valid data words and then zero fill.
    * - 17
      - expired: the read waited until its deadline
    * - 18
-     - reset: the function entered FLR while the read waited
+     - reset: the function entered FLR, or its pool was zeroized, while the
+       read waited or was being served
    * - 19
      - conditioner delivering (known-answer test passed)
 
 - L = 1 gets the header alone at once and uses no entry. It does not mark the
   function active.
-- If the pool is not empty, no older read of the function waits and no
-  earlier request of the function has claimed the pool's words, the read
-  takes min(level, L - 1) words at once. Otherwise it is treated as a read
-  on an empty pool.
+- If the pool holds words that no earlier request of the function has
+  claimed, and no older read of the function waits, the read takes up to
+  L - 1 of those words at once. Otherwise it is treated as a read on an
+  empty pool.
 - If the pool is empty and an entry is free and the function holds fewer
   entries than its limit, the read waits. It completes when its pool becomes
   non-empty, oldest first within a function, or at its deadline, 1,536 cycles
@@ -839,7 +840,9 @@ Resets
        reset flag; its ring stops and its unsent ring writes are dropped; its
        translations are cleared; its pool is zeroized; its MSI-X state and
        registers return to reset values; its TLPs already queued leave; then
-       ``flr_done[f]`` rises.
+       ``flr_done[f]`` rises. A window-read completion whose words were taken
+       before the FLR started is one of those queued TLPs and leaves with
+       its words.
    * - FLR of the PF, or VF Enable falling
      - The FLR of every VF runs as well. The PF's ``flr_done`` waits for all
        of them, and requests to a VF are answered with UR until its reset
@@ -1033,10 +1036,12 @@ Held-read tracker and pool manager
    * - ``hrt_pool_req_func``, ``hrt_pool_req_words``
      - 6, 4
      - pool and words wanted (0 to 15)
-   * - ``pool_hrt_gnt_valid``, ``pool_hrt_gnt_words``
-     - 1, 4
+   * - ``pool_hrt_gnt_valid``, ``pool_hrt_gnt_words``,
+       ``pool_hrt_gnt_blocked``
+     - 1, 4, 1
      - one grant per request, in request order, at least one cycle after
-       it: min(wanted, level); a request of 0 words gets a grant of 0
+       it: min(wanted, level); a request of 0 words gets a grant of 0;
+       blocked marks a grant of 0 because the pool is in FLR or zeroize
    * - ``pool_hrt_word_valid``, ``pool_hrt_word_data``, ``pool_hrt_word_bad``
      - 1, 32, 1
      - granted words in grant order after their grant, each once; bad

@@ -1,23 +1,35 @@
 Translation and invalidation protocol models
 ============================================
 
-We check the translation cache and the DMA ring engine in rumur before their RTL is written. There are two models in ``dv/model``. ``atc_msg.m`` is a message model of the cache, the ring engine and the host translation agent. ``atc_pipe.m`` is a cycle model of the pipeline that reads the cache, stages an entry, numbers the write at the final lookup and hands it to the TX arbiter while invalidations drain. ``make model`` runs both outside CI (see Results).
+We check the translation cache and the DMA ring engine in rumur before their RTL is written. There are three models in ``dv/model``. ``atc_xlat.m`` and ``atc_inval.m`` are message models of the cache, the ring engine and the host translation agent, split so that each finishes within five minutes. ``atc_pipe.m`` is a cycle model of the pipeline that reads the cache, stages an entry, numbers the write at the final lookup and hands it to the TX arbiter while invalidations drain. ``make model`` runs all three outside CI (see Results).
 
-Message model
--------------
+Translation model
+-----------------
 
-The message model has two functions, two pages per function, two tag slots and a one-bit generation. Each rule is one message or one event taken whole. It contains:
+``atc_xlat.m`` has two functions, two pages per function, two tag slots and a one-bit generation. Each rule is one message or one event taken whole. It contains:
 
-- translation requests with tags {generation, slot}, merged per page, successful completions, and timeouts as faults with one retry before the ring shuts down;
+- translation requests with tags {generation, slot}, merged per page;
+- completions with success, W clear, UR or CA, handed over in the step the host sends them;
+- timeouts as faults, one retry after a fault, and ring shutdown on the second fault in a row;
 - a timed-out slot held in quarantine until its late completion arrives or a second interval passes, and discard of completions whose slot, generation or function do not match;
-- DMA writes that copy the translation, wait as numbered writes and are dropped by ring shutdown, bus master enable falling or an ATS enable fall;
-- invalidate requests through a queue of one entry, with the pending-bit overflow described below, and the drain before each completion;
-- the ATS enable sideband per function;
-- a host that remaps a page and sends the invalidate in the same step, answers requests, and may never answer a request that timed out.
+- a host that may never answer a request that timed out;
+- replacement of cache entries, so that pages are requested again;
+- DMA writes that copy the translation and are dropped by ring shutdown, by the driver or by faults.
 
-RX hands translation completions and invalidates over in arrival order. A completion the device does not expect is checked against the ghost ``late`` flag, so a valid answer that gets discarded is an error, and so is a late answer that matches a live request.
+A completion the device does not expect is checked against the ghost ``late`` flag, so a valid answer that gets discarded is an error, and so is a late answer that matches a live request. A translation copy carries the page the host answered for and whether the answer was a success.
 
-Every translation copy carries ghost flags: ``old`` once the host has remapped its page, ``dead`` once the invalidation of that remap has reached the host, and ``prefall`` if it was answered before an ATS enable fall of its function.
+Invalidation model
+------------------
+
+``atc_inval.m`` has two functions, two pages, two tag slots and one ITag per function. It contains:
+
+- translation requests and successful answers, where an answer already sent can be passed by a later invalidate (posted requests may pass completions on the link);
+- invalidate requests through an address queue of one entry, the pending bits and the sweep, and the drain before each completion;
+- ATS enable falling and rising, FLR (which clears ATS enable and stops the ring), bus mastering off and the driver restarting the ring;
+- DMA writes in flight across all of these;
+- a host that remaps a page and sends the invalidate in the same step, with at most two invalidates outstanding.
+
+Every translation copy carries ghost flags: ``old`` once the host has remapped its page, ``dead`` once the invalidation of that remap has reached the host, and ``prefall`` if it was asked for before an ATS enable fall of its function.
 
 Cycle model
 -----------
@@ -40,24 +52,42 @@ Properties
 
    * - Property
      - How it is checked
+     - Models
    * - No write uses a translation after its invalidation completes
-     - assertion when the host takes a write whose translation is ``dead`` (both models)
+     - assertion when the host takes a write whose translation is ``dead``
+     - inval, pipe
    * - No write to another page's frame
-     - assertion on the ghost page of the translation (message model)
+     - assertion on the ghost page of the translation
+     - xlat, inval
+   * - No write uses a faulted translation
+     - assertion when TX takes a write whose answer was not a success
+     - xlat
    * - No write uses a translation from before an ATS enable fall
-     - assertion when TX accepts a write whose translation is ``prefall`` (message model)
+     - assertion when TX takes a write whose translation is ``prefall``
+     - inval
+   * - A late completion never matches a live request, and an answer to a live request is never discarded
+     - assertions on the ghost ``late`` flag at the handover
+     - xlat
    * - Ring data precede the write-back, which precedes MSI-X
-     - ghost ``ahead`` flags set when the later TLP is created, checked when it reaches the host (cycle model)
+     - ghost ``ahead`` flags set when the later TLP is created, checked when it reaches the host
+     - pipe
    * - Every number retires
-     - liveness, the output queue can always empty (cycle model), and the numbered writes can always empty (message model)
+     - liveness, the numbered writes (xlat, inval) and the output queue (pipe) can always empty
+     - all
+   * - Every tag slot is freed
+     - liveness, all slots can return to free
+     - xlat
    * - Exactly one completion per invalidation
-     - assertion on an unexpected completion, and liveness that every invalidation can complete (both models)
+     - assertion on an unexpected completion, and liveness that every invalidation can complete
+     - inval, pipe
    * - An invalidate is accepted without waiting on TX
-     - invariant that the RX handover is enabled whenever a message waits (both models)
+     - assertion at arrival (inval), invariant on the RX handover (pipe)
+     - inval, pipe
    * - No deadlock
-     - rumur deadlock detection (default, stuttering) and the two liveness properties
+     - rumur deadlock detection (default, stuttering) and the liveness properties
+     - all
 
-Rumur liveness means that from every reachable state a state with the property is reachable. A ring stop also retires numbers, so "every number retires" is weak in this form.
+Rumur liveness means that from every reachable state a state with the property is reachable. A ring stop also retires numbers, so "every number retires" is weak in this form. It still fails when TX holds ring writes behind a drain (see Failure runs).
 
 Decisions
 ---------
@@ -68,7 +98,8 @@ We had to settle these points, which the plan leaves open:
 - A clear reaches a final lookup in its first stage in the same cycle, and cancels a hit held in the second stage while the output queue is full. The staged entry is then discarded as for any invalidated page.
 - MSI-X is requested only after TX accepts the write-back.
 - The host either answers a request before its slot comes round to the same generation again or never answers it. Nothing in the device enforces this, so the generation width and the second interval must cover the slowest translation agent supported.
-- An FLR does not remove queued invalidates. Their completions are still sent.
+- An FLR does not remove queued invalidates or pending bits. Their completions are still sent.
+- W clear, UR and CA completions are handled alike, as one fault.
 
 Review cases
 ------------
@@ -81,10 +112,11 @@ A full invalidate queue. With the plan's stall, RX waits for posted credits thro
 
    Invalidate requests are always accepted. The cache keeps one pending bit per function and ITag (33 by 32). When the address queue is full, the request sets its pending bit instead. A function with pending bits is served by invalidating all of its entries and marking all of its outstanding requests stale, then recording the newest number, draining, and enqueuing one completion for each ITag that was pending when the sweep started. An ITag that becomes pending during the sweep is served by a later sweep.
 
+
 Findings
 --------
 
-The cycle model found two faults in the plan as written. Each is a test case for the translation cache.
+Each finding is a test case for the translation cache. The cycle model found the first two in the plan as written. The others are shown by the failure runs below and confirm rules already in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -101,84 +133,67 @@ The cycle model found two faults in the plan as written. Each is a test case for
      - a staged entry enters the final lookup in the cycle of step 1, and the output queue is full or step 3 comes one cycle later
      - the entry is discarded, or its number is at most the one recorded in step 3
      - the write is numbered after step 3 records and leaves after the invalidate completion
+   * - Invalidate passes a translation completion
+     - the host answers a request, remaps the page and sends the invalidate, which arrives first. The completion arrives after the clear
+     - the completion is discarded because its request was marked stale
+     - the old translation is installed and used after the invalidate completion (atc_inval)
+   * - Late completion after slot reuse
+     - a request times out, its slot is reused for the same function after the second interval, and the host then answers the first request
+     - the completion is discarded by its generation and reported as unexpected
+     - the late answer is taken for the new request (atc_xlat)
+   * - Fault completion
+     - the host answers with W clear, UR or CA, then again after the retry
+     - nothing is installed, the retry is sent at once, and the second fault shuts the ring down
+     - a ring write uses a translation that was never granted (atc_xlat)
+   * - Sweep on a full queue
+     - two invalidates arrive while the queue of one holds the first, and the second function has an outstanding request
+     - the sweep clears every entry of the function and marks its requests stale
+     - a write uses a translation after its invalidate completion (atc_inval)
+   * - FLR with a pending invalidate
+     - an FLR of a function whose invalidate is pending or queued
+     - the completion is still sent
+     - the host waits for the completion forever (atc_inval)
 
 Results
 -------
 
-The figures below are from one run of ``make model`` on an 8-core machine. It installs rumur from the Debian packages if it is missing and compiles the generated C with ``-O2 -mcx16``. A model that runs past 300 s is stopped and reported as failed.
+The figures below are from one run of ``make model`` on an 8-core machine. It installs rumur from the Debian packages if it is missing and compiles the generated C with ``-O2 -mcx16``. A model that runs past 300 s is stopped and reported as failed. Most of the time of the two message models goes to the liveness proof that follows the search.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Model
-     - Result
-     - States
-     - Rules fired
-     - Time
-   * - ``atc_pipe``
-     - no error
-     - 150,596
-     - 2,148,032
-     - 6 s
-   * - ``atc_msg``
-     - stopped at 300 s, no error found before
-     - over 66,600,000 explored
-     - over 46,000,000
-     - 300 s
-
-The message model does not finish within five minutes even at its current cut, so its result is a partial search and not a proof.
+RESULTS_TABLE
 
 Cut-downs
 ---------
 
-Both models use undefined values for idle fields, and a free slot with no answer in flight returns to generation 0.
+All models use undefined values for idle fields. Functions, pages, slots and ITags are scalarsets in the message models, so rumur reduces by symmetry. In ``atc_xlat`` a free slot with no answer in flight returns to generation 0.
 
-The message model leaves out:
+``atc_xlat`` leaves out:
 
-- a second posted TLP in flight and a second RX message in flight (one of each);
-- more than one numbered write at a time;
-- more than two invalidates outstanding at the host, and one ITag per function;
-- fault completions (a fault comes only from a timeout);
-- the FLR as one step (it is covered as an ATS enable fall followed by a ring stop);
-- an ATS enable fall or ring stop while the other function is stopped;
+- invalidations, ATS enable and FLR, which are in ``atc_inval``;
+- the RX path, since completions are its only messages (the host answer and the handover are one step);
+- the posted queue, since TX takes a write in the step that checks it;
+- more than one numbered write at a time.
+
+``atc_inval`` leaves out:
+
+- timeouts, faults and generations, which are in ``atc_xlat`` (a slot is freed only by its completion);
+- the RX hold, because an invalidate is handed over in the step it arrives and the model asserts that it could be;
+- the posted queue, because TX and the host take a write or a completion in one step. Posted TLPs keep their order, so nothing can happen to a TLP between the two;
+- more than one numbered write at a time, more than two invalidates outstanding at the host, and one ITag per function;
+- an ATS enable fall, FLR or bus mastering off while the other function is stopped;
 - prefetch, replacement, write-backs and MSI-X.
 
-The cycle model leaves out:
+A single message model with both parts, an RX queue and a posted queue stopped at 300 s after 66.6 million states with no error found. The first cut of ``atc_inval`` with the RX hold and the posted queue explored 10.2 million states in 101 s and then did not finish the liveness proof.
+
+``atc_pipe`` leaves out:
 
 - the second function (one function with one page, so the round-robin scheduler is not exercised);
 - more than one entry in the output queue and one entry per write-back;
-- tags, timeouts, faults and the invalidate overflow, which are in the message model;
-- the distinction between FLR, bus master enable falling and ring shutdown, which are one drop event here.
+- tags, timeouts, faults and the invalidate overflow, which are in the message models;
+- the distinction between FLR, bus mastering off and ring shutdown, which are one drop event here.
 
 Failure runs
 ------------
 
-Each check was shown to fail on a copy in ``build/model`` with one line changed.
+``make model-failures`` makes a copy of a model in ``build/model/fail`` with one line changed, runs it and checks that the named property fails. Each run below was made this way.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Change
-     - Property that failed
-   * - steps 1 and 2 in separate cycles (the plan)
-     - no use after completion, first counterexample above
-   * - final lookup does not see a clear in the same cycle
-     - no use after completion, second counterexample above
-   * - no cancel of a hit held in the second stage
-     - no use after completion
-   * - step 4 condition replaced by ``true``
-     - no use after completion
-   * - invalidate queue never popped
-     - exactly one completion per invalidation
-   * - step 4 condition replaced by ``false``
-     - liveness, every invalidation completes
-   * - host takes the last posted TLP instead of the first
-     - exactly one completion per invalidation
-   * - ATS enable fall keeps the numbered writes (message model)
-     - no write uses a translation from before an ATS enable fall
-   * - RX accepts an invalidate only while the queue has room (message model)
-     - invalidate accepted without waiting on TX
-   * - completion matched on slot and function only (message model)
-     - late completion matched a live request
-
-No one-line change was found in the time available that makes the ordering checks (write-back after data, MSI-X after write-back) or "every number retires" fail, so these are not yet shown to be able to fail. The ordering check marks only TLPs already queued when the later TLP is created, so it would miss a write-back counted ahead of its data.
+FAILURE_TABLE
