@@ -159,7 +159,29 @@ Results
 
 The figures below are from one run of ``make model`` on an 8-core machine. It installs rumur from the Debian packages if it is missing and compiles the generated C with ``-O2 -mcx16``. A model that runs past 300 s is stopped and reported as failed. Most of the time of the two message models goes to the liveness proof that follows the search.
 
-RESULTS_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Result
+     - States
+     - Rules fired
+     - Time
+   * - ``atc_xlat``
+     - no error
+     - 1,102,021
+     - 21,798,192
+     - 54 s
+   * - ``atc_inval``
+     - no error
+     - 1,095,779
+     - 8,857,707
+     - 46 s
+   * - ``atc_pipe``
+     - no error
+     - 150,596
+     - 2,148,032
+     - 8 s
 
 Cut-downs
 ---------
@@ -196,4 +218,84 @@ Failure runs
 
 ``make model-failures`` makes a copy of a model in ``build/model/fail`` with one line changed, runs it and checks that the named property fails. Each run below was made this way.
 
-FAILURE_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Change
+     - Property that failed
+   * - ``atc_xlat``
+     - completion matched on slot and function only
+     - late completion matched a live request
+   * - ``atc_xlat``
+     - timeout does not mark the host request late (ghost)
+     - quarantined slot answered on time
+   * - ``atc_xlat``
+     - issue does not advance the generation
+     - completion for a live request discarded
+   * - ``atc_xlat``
+     - every completion installed as a success
+     - no write uses a faulted translation
+   * - ``atc_xlat``
+     - timeout frees the slot at once (no quarantine)
+     - none, see below
+   * - ``atc_xlat``
+     - second timeout interval never ends
+     - every tag slot is freed
+   * - ``atc_inval``
+     - invalidate clears the entry without marking requests stale
+     - no use after completion (invalidate passes a completion)
+   * - ``atc_inval``
+     - sweep clears entries without marking requests stale
+     - no use after completion
+   * - ``atc_inval``
+     - drain condition removed
+     - no use after completion
+   * - ``atc_inval``
+     - drain condition replaced by ``false``
+     - every invalidation completes
+   * - ``atc_inval``
+     - invalidate queue never popped
+     - invalidate completion not expected
+   * - ``atc_inval``
+     - RX accepts an invalidate only while the queue has room
+     - invalidate accepted without waiting on TX
+   * - ``atc_inval``
+     - ATS enable fall keeps the numbered writes
+     - no write uses a translation from before an ATS enable fall
+   * - ``atc_inval``
+     - FLR clears the pending bits of its function
+     - every invalidation completes
+   * - ``atc_inval``
+     - TX holds ring writes while an invalidation runs
+     - none, see below
+   * - ``atc_pipe``
+     - no same-cycle clear at the final lookup
+     - no use after completion
+   * - ``atc_pipe``
+     - no cancel of a hit held in the second stage
+     - no use after completion
+   * - ``atc_pipe``
+     - step 4 condition replaced by ``true``
+     - no use after completion
+   * - ``atc_pipe``
+     - step 4 condition replaced by ``false``
+     - every invalidation completes
+   * - ``atc_pipe``
+     - invalidate queue never popped
+     - invalidate completion not expected
+   * - ``atc_pipe``
+     - host takes the last posted TLP instead of the first
+     - invalidate completion not expected (see below)
+   * - ``atc_pipe``
+     - MSI-X requested when the write-back is queued
+     - MSI-X passed its write-back
+   * - ``atc_pipe``
+     - TX holds ring writes while step 4 waits
+     - none, see below
+
+Three changes leave their model passing, and ``make model-failures`` expects that:
+
+- Without the quarantine, the host assumption on generations (see Decisions) already keeps a late tag from being reissued, so the quarantine matters only for a host slower than that assumption.
+- "Every number retires" cannot fail in its rumur form. An FLR, ATS enable fall, bus mastering off or ring stop is enabled in every state and retires all numbered writes of its function, so a write held forever can always be dropped. The two runs that hold ring writes behind a drain show this. The hang is caught only when it also stops an invalidation, as in the run with the drain condition replaced by ``false``.
+- Reordering the posted queue is caught first by the completion check in all 20 errors reported, so the write-back order check has not been seen to fail. It marks only TLPs already queued when the write-back is created, so it would also miss a write-back counted ahead of its data.

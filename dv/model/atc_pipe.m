@@ -167,6 +167,12 @@ begin
   tx_count := tx_count + 1;
 end;
 
+procedure request_msix(f: func_t);
+begin
+  msix_req[f] := true;
+  mark_ahead(f, ITEM_WB);
+end;
+
 procedure clear_lookup();
 begin
   final2.valid := false;
@@ -268,8 +274,7 @@ ruleset fetch_done: boolean; pick: 1..3; start: func_opt_t do
       pop_outq();
       push_tx(item);
       if item.kind = ITEM_WB & !msix_req[item.func] & !in_flight(item.func, ITEM_MSIX) then
-        msix_req[item.func] := true;
-        mark_ahead(item.func, ITEM_WB);
+        request_msix(item.func);
       endif;
     elsif source = 2 & tx_count < TX_DEPTH then
       item.kind := ITEM_INVCPL;
