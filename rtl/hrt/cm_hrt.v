@@ -18,20 +18,21 @@ module cm_hrt (
     input  wire [11:0] rxd_time,
 
     // pool manager
-    output wire        hrt_pool_req_valid,
-    input  wire        pool_hrt_req_ready,
-    output wire [ 5:0] hrt_pool_req_func,
-    output wire [ 3:0] hrt_pool_req_words,
-    input  wire        pool_hrt_gnt_valid,
-    input  wire [ 3:0] pool_hrt_gnt_words,
-    input  wire        pool_hrt_gnt_blocked,
-    input  wire        pool_hrt_word_valid,
-    input  wire [31:0] pool_hrt_word_data,
-    input  wire        pool_hrt_word_bad,
-    input  wire [32:0] pool_hrt_nonempty,
-    output wire [32:0] hrt_pool_wait,
-    output reg         hrt_pool_act_valid,
-    output reg  [ 5:0] hrt_pool_act_func,
+    output wire         hrt_pool_req_valid,
+    input  wire         pool_hrt_req_ready,
+    output wire [  5:0] hrt_pool_req_func,
+    output wire [  3:0] hrt_pool_req_words,
+    input  wire         pool_hrt_gnt_valid,
+    input  wire [  3:0] pool_hrt_gnt_words,
+    input  wire         pool_hrt_gnt_blocked,
+    input  wire         pool_hrt_word_valid,
+    input  wire [ 31:0] pool_hrt_word_data,
+    input  wire         pool_hrt_word_bad,
+    input  wire [ 32:0] pool_hrt_nonempty,
+    input  wire [329:0] pool_hrt_level,
+    output wire [ 32:0] hrt_pool_wait,
+    output reg          hrt_pool_act_valid,
+    output reg  [  5:0] hrt_pool_act_func,
 
     // TX arbiter
     output wire         hrt_txa_valid,
@@ -73,21 +74,28 @@ module cm_hrt (
   localparam ARR_W = CM_FUNC_W + CM_TIME_W + META_W;
   localparam JOB_W = CM_FUNC_W + META_W + 4;
   localparam INSIDE_W = 6;
-  localparam PEND_W = 4;
+  localparam CLAIM_W = CM_LEVEL_W;
 
   integer f;
 
   // REGISTERED INPUTS
   reg [NF-1:0] nonempty_q;
   reg [NF-1:0] flr_q;
+  reg [CM_LEVEL_W-1:0] level_q[0:NF-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nonempty_q <= {NF{1'b0}};
       flr_q      <= {NF{1'b0}};
+      for (f = 0; f < NF; f = f + 1) begin
+        level_q[f] <= {CM_LEVEL_W{1'b0}};
+      end
     end else begin
       nonempty_q <= pool_hrt_nonempty;
       flr_q      <= ctl_flr_busy;
+      for (f = 0; f < NF; f = f + 1) begin
+        level_q[f] <= pool_hrt_level[f*CM_LEVEL_W+:CM_LEVEL_W];
+      end
     end
   end
 
@@ -135,24 +143,22 @@ module cm_hrt (
   // PER-FUNCTION STATE
   reg [LW-1:0] held_q[0:NF-1];  // entries waiting
   reg [INSIDE_W-1:0] inside_q[0:NF-1];  // reads taken, completion not yet sent
-  reg [PEND_W-1:0] pending_q[0:NF-1];  // pool requests queued, grant not yet taken
-  reg [NF-1:0] settle1_q;
-  reg [NF-1:0] settle2_q;
+  reg [CLAIM_W-1:0] claimed_q[0:NF-1];  // words asked by requests not yet settled
   wire [NF*LW-1:0] limit_flat;
   reg [NF*LW-1:0] held_flat;
-  reg [NF-1:0] want_q;  // request pushed last cycle, not yet in pending_q
+  reg [NF-1:0] want_q;  // request pushed last cycle, not yet in claimed_q
+  reg [3:0] want_words_q;
   reg [NF-1:0] avail;  // pool holds words that no request has claimed yet
   reg [NF-1:0] wake_ok;
 
-  // A read must not see the nonempty flag of a pool that an earlier request
-  // will drain, so a function's pool counts as available only while none of
-  // its requests is queued or waiting for its grant, and for two cycles after
-  // the grant, to cover the lag of the pool's flag.
+  // Every request claims the words it asks for until two cycles after its
+  // grant, which covers the lag of the pool's level. The pool serves requests
+  // in order, so a read that finds its level above the claims always gets a
+  // word, and a read that does not waits rather than completing empty.
   always @(*) begin
     for (f = 0; f < NF; f = f + 1) begin
       held_flat[f*LW+:LW] = held_q[f];
-      avail[f] = nonempty_q[f] & (pending_q[f] == {PEND_W{1'b0}}) & ~want_q[f] &
-          ~settle1_q[f] & ~settle2_q[f];
+      avail[f] = nonempty_q[f] & ~want_q[f] & (level_q[f] > claimed_q[f]);
       wake_ok[f] = avail[f] & ~flr_q[f];
     end
   end
@@ -230,6 +236,8 @@ module cm_hrt (
       {pick_func, pick_meta, pick_want, 1'b0, pick_expired, pick_reset} :
       {arr_func, arr_meta, arr_want, arr_busy, 1'b0, arr_reset};
   wire [CM_FUNC_W-1:0] job_push_func = pick_fire ? pick_func : arr_func;
+  // A read of 16 DW asks for 15 words, which the 4-bit difference gives
+  wire [3:0] job_push_words = (pick_fire ? pick_meta[3:0] : arr_len[3:0]) - 1'b1;
   wire job_push_want = pick_fire ? pick_want : arr_want;
 
   cm_fifo #(
@@ -254,6 +262,7 @@ module cm_hrt (
   // COMPLETIONS
   wire                 grant_pop_valid;
   wire [          5:0] grant_pop_func;
+  wire [          3:0] grant_pop_words;
   wire                 done_valid;
   wire [          5:0] done_func;
   wire                 done_busy;
@@ -290,6 +299,7 @@ module cm_hrt (
       .cnd_kat_ok          (cnd_kat_ok),
       .grant_pop_valid     (grant_pop_valid),
       .grant_pop_func      (grant_pop_func),
+      .grant_pop_words     (grant_pop_words),
       .done_valid          (done_valid),
       .done_func           (done_func),
       .done_busy           (done_busy),
@@ -309,20 +319,32 @@ module cm_hrt (
   wire [NF-1:0] done_dec = done_valid ? one << done_func : {NF{1'b0}};
   wire [NF-1:0] want_dec = (job_push && job_push_want) ? one << job_push_func : {NF{1'b0}};
 
-  // The pending count takes a new request one cycle late, to keep the pick out
-  // of the counter's adder. wake_ok covers that cycle through want_q.
-  wire [NF-1:0] grant_dec = grant_pop_valid ? one << grant_pop_func : {NF{1'b0}};
+  // A claim is added one cycle late, to keep the pick out of the counter's
+  // adder, and avail covers that cycle through want_q. It is released two
+  // cycles after its grant is taken.
+  reg           release1_q;
+  reg  [   5:0] release1_func_q;
+  reg  [   3:0] release1_words_q;
+  reg           release2_q;
+  reg  [   5:0] release2_func_q;
+  reg  [   3:0] release2_words_q;
+  wire [NF-1:0] release_dec = release2_q ? one << release2_func_q : {NF{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (f = 0; f < NF; f = f + 1) begin
         held_q[f]    <= {LW{1'b0}};
         inside_q[f]  <= {INSIDE_W{1'b0}};
-        pending_q[f] <= {PEND_W{1'b0}};
+        claimed_q[f] <= {CLAIM_W{1'b0}};
       end
       want_q             <= {NF{1'b0}};
-      settle1_q          <= {NF{1'b0}};
-      settle2_q          <= {NF{1'b0}};
+      want_words_q       <= 4'd0;
+      release1_q         <= 1'b0;
+      release1_func_q    <= 6'd0;
+      release1_words_q   <= 4'd0;
+      release2_q         <= 1'b0;
+      release2_func_q    <= 6'd0;
+      release2_words_q   <= 4'd0;
       hrt_flr_done       <= {NF{1'b0}};
       hrt_pool_act_valid <= 1'b0;
       hrt_pool_act_func  <= 6'd0;
@@ -332,13 +354,19 @@ module cm_hrt (
             {{(LW - 1) {1'b0}}, pick_dec[f]};
         inside_q[f] <= inside_q[f] + {{(INSIDE_W - 1) {1'b0}}, rxd_dec[f]} -
             {{(INSIDE_W - 1) {1'b0}}, done_dec[f]};
-        pending_q[f] <= pending_q[f] + {{(PEND_W - 1) {1'b0}}, want_q[f]} -
-            {{(PEND_W - 1) {1'b0}}, grant_dec[f]};
+        claimed_q[f] <= claimed_q[f] +
+            (want_q[f] ? {{(CLAIM_W - 4) {1'b0}}, want_words_q} : {CLAIM_W{1'b0}}) -
+            (release_dec[f] ? {{(CLAIM_W - 4) {1'b0}}, release2_words_q} : {CLAIM_W{1'b0}});
         hrt_flr_done[f] <= (inside_q[f] == {INSIDE_W{1'b0}});
       end
       want_q             <= want_dec;
-      settle1_q          <= grant_dec;
-      settle2_q          <= settle1_q;
+      want_words_q       <= job_push_words;
+      release1_q         <= grant_pop_valid;
+      release1_func_q    <= grant_pop_func;
+      release1_words_q   <= grant_pop_words;
+      release2_q         <= release1_q;
+      release2_func_q    <= release1_func_q;
+      release2_words_q   <= release1_words_q;
       hrt_pool_act_valid <= arr_go & arr_multi;
       hrt_pool_act_func  <= arr_func;
     end

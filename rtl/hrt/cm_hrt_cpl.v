@@ -38,6 +38,7 @@ module cm_hrt_cpl (
     // grant taken and completion sent
     output wire       grant_pop_valid,
     output wire [5:0] grant_pop_func,
+    output wire [3:0] grant_pop_words,  // words the request asked for
     output wire       done_valid,
     output wire [5:0] done_func,
     output wire       done_busy,
@@ -199,6 +200,7 @@ module cm_hrt_cpl (
   assign infl_pop        = finish;
   assign grant_pop_valid = gnt_pop;
   assign grant_pop_func  = head_func;
+  assign grant_pop_words = head_words;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -56,22 +56,27 @@ module cm_hrt_regs (
   endgenerate
 
   // COMPLETION EVENTS
-  // A counter is read one cycle after its event and written, through a shared
-  // incrementer, the cycle after that. A completion is at least two beats, so
-  // events are two cycles apart and a write always lands before the next read.
-  reg           ev_valid_q;
-  reg  [   5:0] ev_func_q;
-  reg           ev_busy_q;
-  reg           ev_expired_q;
-  reg           inc_valid_q;
-  reg  [   5:0] inc_func_q;
-  reg           inc_busy_q;
-  reg  [  31:0] reads_sel_q;
-  reg  [  31:0] busy_sel_q;
-  wire [  31:0] reads_next = reads_sel_q + 32'd1;
-  wire [  31:0] busy_next = busy_sel_q + 32'd1;
+  // A counter is read one cycle after its event, incremented the cycle after
+  // and written at the end of that cycle. A completion is at least two beats,
+  // so events are two cycles apart, and a read that meets the write of the
+  // previous event of its function takes the incremented value instead.
+  reg ev_valid_q;
+  reg [5:0] ev_func_q;
+  reg ev_busy_q;
+  reg ev_expired_q;
+  reg inc_valid_q;
+  reg [5:0] inc_func_q;
+  reg inc_busy_q;
+  reg [31:0] reads_sel_q;
+  reg [31:0] busy_sel_q;
+  reg wr_valid_q;
+  reg [5:0] wr_func_q;
+  reg wr_busy_q;
+  reg [31:0] reads_next_q;
+  reg [31:0] busy_next_q;
 
-  wire [NF-1:0] ev_dec = inc_valid_q ? {{(NF - 1) {1'b0}}, 1'b1} << inc_func_q : {NF{1'b0}};
+  wire forward = wr_valid_q && (wr_func_q == ev_func_q);
+  wire [NF-1:0] ev_dec = wr_valid_q ? {{(NF - 1) {1'b0}}, 1'b1} << wr_func_q : {NF{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,6 +89,11 @@ module cm_hrt_regs (
       inc_busy_q   <= 1'b0;
       reads_sel_q  <= 32'd0;
       busy_sel_q   <= 32'd0;
+      wr_valid_q   <= 1'b0;
+      wr_func_q    <= 6'd0;
+      wr_busy_q    <= 1'b0;
+      reads_next_q <= 32'd0;
+      busy_next_q  <= 32'd0;
     end else begin
       ev_valid_q   <= done_valid;
       ev_func_q    <= done_func;
@@ -92,8 +102,13 @@ module cm_hrt_regs (
       inc_valid_q  <= ev_valid_q;
       inc_func_q   <= ev_func_q;
       inc_busy_q   <= ev_busy_q;
-      reads_sel_q  <= reads_q[ev_func_q];
-      busy_sel_q   <= busy_q[ev_func_q];
+      reads_sel_q  <= forward ? reads_next_q : reads_q[ev_func_q];
+      busy_sel_q   <= (forward && wr_busy_q) ? busy_next_q : busy_q[ev_func_q];
+      wr_valid_q   <= inc_valid_q;
+      wr_func_q    <= inc_func_q;
+      wr_busy_q    <= inc_busy_q;
+      reads_next_q <= reads_sel_q + 32'd1;
+      busy_next_q  <= busy_sel_q + 32'd1;
     end
   end
 
@@ -132,9 +147,9 @@ module cm_hrt_regs (
           reads_q[f] <= 32'd0;
           busy_q[f]  <= 32'd0;
         end else if (ev_dec[f]) begin
-          reads_q[f] <= reads_next;
-          if (inc_busy_q) begin
-            busy_q[f] <= busy_next;
+          reads_q[f] <= reads_next_q;
+          if (wr_busy_q) begin
+            busy_q[f] <= busy_next_q;
           end
         end
       end

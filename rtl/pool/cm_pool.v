@@ -10,20 +10,21 @@ module cm_pool (
     input  wire [  1:0] cnd_pool_src,
 
     // HELD-READ TRACKER
-    input  wire        hrt_pool_req_valid,
-    output wire        pool_hrt_req_ready,
-    input  wire [ 5:0] hrt_pool_req_func,
-    input  wire [ 3:0] hrt_pool_req_words,
-    output wire        pool_hrt_gnt_valid,
-    output wire [ 3:0] pool_hrt_gnt_words,
-    output wire        pool_hrt_gnt_blocked,
-    output wire        pool_hrt_word_valid,
-    output wire [31:0] pool_hrt_word_data,
-    output wire        pool_hrt_word_bad,
-    output wire [32:0] pool_hrt_nonempty,
-    input  wire [32:0] hrt_pool_wait,
-    input  wire        hrt_pool_act_valid,
-    input  wire [ 5:0] hrt_pool_act_func,
+    input  wire         hrt_pool_req_valid,
+    output wire         pool_hrt_req_ready,
+    input  wire [  5:0] hrt_pool_req_func,
+    input  wire [  3:0] hrt_pool_req_words,
+    output wire         pool_hrt_gnt_valid,
+    output wire [  3:0] pool_hrt_gnt_words,
+    output wire         pool_hrt_gnt_blocked,
+    output wire         pool_hrt_word_valid,
+    output wire [ 31:0] pool_hrt_word_data,
+    output wire         pool_hrt_word_bad,
+    output wire [ 32:0] pool_hrt_nonempty,
+    output wire [329:0] pool_hrt_level,
+    input  wire [ 32:0] hrt_pool_wait,
+    input  wire         hrt_pool_act_valid,
+    input  wire [  5:0] hrt_pool_act_func,
 
     // DMA RING ENGINE
     input  wire        dma_pool_req_valid,
@@ -65,6 +66,8 @@ module cm_pool (
   wire [ 32:0] drain_busy;
   wire [ 32:0] write_busy;
   wire [329:0] level;
+
+  assign pool_hrt_level = level;
   // Pending counts are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [329:0] pending;

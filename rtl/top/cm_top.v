@@ -140,6 +140,7 @@ module cm_top (
   wire [  31:0] pool_hrt_word_data;
   wire          pool_hrt_word_bad;
   wire [  32:0] pool_hrt_nonempty;
+  wire [ 329:0] pool_hrt_level;
   wire [  32:0] hrt_pool_wait;
   wire          hrt_pool_act_valid;
   wire [   5:0] hrt_pool_act_func;
@@ -364,6 +365,7 @@ module cm_top (
       .pool_hrt_word_data(pool_hrt_word_data),
       .pool_hrt_word_bad(pool_hrt_word_bad),
       .pool_hrt_nonempty(pool_hrt_nonempty),
+      .pool_hrt_level(pool_hrt_level),
       .hrt_pool_wait(hrt_pool_wait),
       .hrt_pool_act_valid(hrt_pool_act_valid),
       .hrt_pool_act_func(hrt_pool_act_func),
@@ -417,6 +419,7 @@ module cm_top (
       .pool_hrt_word_data(pool_hrt_word_data),
       .pool_hrt_word_bad(pool_hrt_word_bad),
       .pool_hrt_nonempty(pool_hrt_nonempty),
+      .pool_hrt_level(pool_hrt_level),
       .hrt_pool_wait(hrt_pool_wait),
       .hrt_pool_act_valid(hrt_pool_act_valid),
       .hrt_pool_act_func(hrt_pool_act_func),

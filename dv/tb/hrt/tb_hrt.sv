@@ -65,6 +65,7 @@ module tb_hrt;
   logic [ 31:0] pool_hrt_word_data = '0;
   logic         pool_hrt_word_bad = 1'b0;
   logic [ 32:0] pool_hrt_nonempty = '0;
+  logic [329:0] pool_hrt_level = '0;
   logic [ 32:0] hrt_pool_wait;
   logic         hrt_pool_act_valid;
   logic [  5:0] hrt_pool_act_func;
@@ -117,6 +118,7 @@ module tb_hrt;
       .pool_hrt_word_data  (pool_hrt_word_data),
       .pool_hrt_word_bad   (pool_hrt_word_bad),
       .pool_hrt_nonempty   (pool_hrt_nonempty),
+      .pool_hrt_level      (pool_hrt_level),
       .hrt_pool_wait       (hrt_pool_wait),
       .hrt_pool_act_valid  (hrt_pool_act_valid),
       .hrt_pool_act_func   (hrt_pool_act_func),
@@ -271,6 +273,7 @@ module tb_hrt;
       pool_hrt_gnt_valid  <= 1'b0;
       pool_hrt_word_valid <= 1'b0;
       pool_hrt_nonempty   <= '0;
+      pool_hrt_level      <= '0;
     end else begin
       if (hrt_pool_req_valid && pool_hrt_req_ready) begin
         automatic grant_t g;
@@ -318,7 +321,10 @@ module tb_hrt;
       end
 
       pool_hrt_req_ready <= ($urandom_range(99) < pool_ready_pct);
-      for (int f = 0; f < NF; f++) pool_hrt_nonempty[f] <= (level[f] > 0);
+      for (int f = 0; f < NF; f++) begin
+        pool_hrt_nonempty[f] <= (level[f] > 0);
+        pool_hrt_level[f*10+:10] <= 10'(level[f]);
+      end
     end
   end
 

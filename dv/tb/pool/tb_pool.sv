@@ -27,6 +27,7 @@ module tb_pool;
   logic         pool_hrt_gnt_valid;
   logic [  3:0] pool_hrt_gnt_words;
   logic         pool_hrt_gnt_blocked;
+  logic [329:0] pool_hrt_level;
   logic         pool_hrt_word_valid;
   logic [ 31:0] pool_hrt_word_data;
   logic         pool_hrt_word_bad;
