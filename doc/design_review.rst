@@ -280,11 +280,12 @@ Specification and design
      - review_expired_order (failing)
    * - S11
      - A guest that sends more reads than its held-read limit to a full pool
-       gets busy completions, because an outstanding request claims the
+       got busy completions, because an outstanding request claimed the
        whole pool.
      - minor
-     - None yet; listed as a known issue.
-     - review_burst (failing)
+     - A request claims only the words it asks for, against the pool level
+       that the pool manager exports, until two cycles after its grant.
+     - review_burst
    * - S7
      - A read arriving while an earlier request of its function had already
        claimed the pool's words was served at once, got nothing, and

@@ -1050,6 +1050,9 @@ Held-read tracker and pool manager
    * - ``pool_hrt_nonempty``
      - 33
      - pool level above zero and pool not being zeroized
+   * - ``pool_hrt_level``
+     - 330
+     - committed words of each pool, 10 bits per function
    * - ``hrt_pool_wait``
      - 33
      - function has a held read waiting

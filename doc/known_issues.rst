@@ -17,12 +17,6 @@ reads this list.
   expired completions ahead of every TLP not yet started. The tracker orders
   expired entries first only at its pick. The delay is at most nine
   completions of five beats, inside the read bound's margin.
-- ``review_burst``: a guest that sends more back-to-back reads than its
-  held-read limit to a full pool gets busy completions. The tracker treats
-  an earlier request of the function as claiming every word of the pool
-  until two cycles after its grant, where the specification lets a read
-  take words no earlier request has claimed. The busy completion is
-  flagged, so the guest can tell and read again.
 
 Features not built
 ==================
