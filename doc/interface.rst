@@ -756,8 +756,13 @@ built to them.
   numbered writes not yet taken by the TX arbiter. No lookup for the
   function is made until this is done. A translated write taken before the
   fall is still sent.
-- An FLR does not remove queued invalidate requests, and their completions
-  are still sent.
+- An FLR does not remove queued invalidate requests or pending bits, and
+  their completions are still sent.
+- A translation completion with W clear, or with a UR or CA status, is a
+  fault like a timeout. Nothing is installed, and the request is retried
+  once at once. A second fault in a row shuts the ring down with its cause
+  and IOVA in RING_STATUS and RING_FAULT and fires vector 1 of the VF. A
+  success clears the count.
 - Tags are {generation, slot}. A timed-out slot is not reused until its late
   completion arrives or a second timeout interval passes. A completion whose
   slot, generation or function does not match an outstanding request is
