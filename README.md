@@ -50,7 +50,7 @@ stands. The DMA ring engine is not built, so every function is read-fed.
 
 | figure | value | make target |
 |---|---|---|
-| tests | 61 passed, 0 failed | `make test` |
+| tests | 66 passed, 0 failed, 1 known failure (listed in the known-issues document) | `make test` |
 | delivered blocks matching SHA-256 of a logged window | 20 of 20 (PF and VF 1, one source) | `make test-top_first_proof` |
 | output rate, four healthy sources, 33 functions reading | 0.973 bits per cycle over 200,000 cycles (target 0.95) | `make test-top_throughput` |
 | fairness, 32 VFs at weights 1 to 8 | within 1.84% for every share above 33 blocks; 9 smaller shares miss 3% at block granularity | `make test-top_fairness` |
@@ -58,9 +58,10 @@ stands. The DMA ring engine is not built, so every function is read-fed.
 | held read, arrival to first completion beat, 32 reads expiring together | 1,780 cycles at the edge of the credit condition (bound 2,000) | `make test-top_read_bound_edge` |
 | FLR of a VF, all sources failed | 518 cycles (bound 4,000) | `make test-named_flr` |
 | conditioner capacity, four saturated sources | 200 cycles per window (need 256) | `make test-cnd_rate` |
-| whole block at the slow corner, 480 MHz | met, worst slack +35 ps; 49,800 um^2 of cells | `make synth-unit UNIT=cm_top` |
+| whole block at the slow corner, 480 MHz | met, worst slack +42 ps (+6 ps in the layout estimate), 50,338 um^2 of cells | `make synth-unit UNIT=cm_top` |
 | conditioner alone at the slow corner, 480 MHz | met, worst slack +205 ps from its block input, +18 ps on the round-constant path in the layout estimate | `make synth-unit UNIT=cm_cnd` |
 | mutants | 21 killed and 1 waived, of 22 | `make mutants` |
+| translation protocol models | three models, no error, largest 1.1 million states in 55 s | `make model` |
 
 ## Use
 
