@@ -273,7 +273,8 @@ Specification and design
      - review_flr_race, review_zero_race
    * - S10
      - A held read that expires while other completions are already inside
-       the tracker leaves behind up to nine of them.
+       the tracker or the TX arbiter's buffer of its port leaves behind them,
+       up to nine completions.
      - minor
      - None yet; listed as a known issue. The delay fits the read bound's
        margin.

@@ -11,12 +11,16 @@ Failing tests
 A test listed here may fail without failing ``make test``; the test runner
 reads this list.
 
-- ``review_expired_order``: a held read that expires while other
-  completions are already inside the tracker (in its job, fetch and record
-  queues, at most nine) leaves behind them, although the specification puts
-  expired completions ahead of every TLP not yet started. The tracker orders
-  expired entries first only at its pick. The delay is at most nine
-  completions of five beats, inside the read bound's margin.
+- ``review_expired_order``: a held read that expires while other window
+  completions are already queued behind the pick (the tracker's job, fetch
+  and record queues, up to nine completions, and the TX arbiter's buffer of
+  the tracker's port, up to eight beats) leaves behind them, although the
+  specification puts expired completions ahead of every TLP not yet
+  started. Expired entries go first only at the tracker's pick and between
+  arbiter ports. The delay is at most about 50 beats, inside the read
+  bound's margin. A bypass of the tracker's queues for expired reads that
+  take no words was tried and closed timing 100 ps short, so it is not in
+  the design.
 
 Features not built
 ==================
