@@ -2,7 +2,8 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it.
+The architecture plan (Chamomile-EP architecture) was reviewed before design
+work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second review of the plan followed, and writing the specification
 and the units found more. Each finding below was fixed in the plan, the

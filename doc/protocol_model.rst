@@ -42,7 +42,7 @@ One firing of the ``clock`` rule is one cycle. Registers take their new value at
 #. TX acceptance, round robin between the ring engine, the invalidate completion and MSI-X;
 #. the posted queue, which leaves in enqueue order at the rate the host takes it.
 
-The engine reports the oldest number in flight through a register, one cycle late. The invalidation runs the five steps of the plan, with steps 1 and 2 in one cycle (see Findings). A write-back is queued behind its ring's data, and MSI-X is requested when TX accepts the write-back.
+The engine reports the oldest number in flight through a register, one cycle late. The invalidation runs the five steps of the architecture plan (Chamomile-EP architecture, Translation cache), with steps 1 and 2 in one cycle (see Findings). A write-back is queued behind its ring's data, and MSI-X is requested when TX accepts the write-back.
 
 Properties
 ----------
