@@ -62,11 +62,13 @@ Weaknesses
 - The pool manager accepts one take (held read or ring) every three cycles,
   and in a cycle where a zeroize sweep takes its guaranteed access, all
   normal SRAM access waits, not only that bank's.
-- A woken held read would complete empty, instead of waiting again, if
-  another request drained the pool between the wake and the grant. The
-  tracker holds a function's pool unavailable from a request until two
-  cycles after its grant, which covers the present pool's flag lag. The
-  top-level reference model flags any such completion.
+- A held read is served only from words that no earlier request of its
+  function has claimed, and a request's words stay claimed until two cycles
+  after its grant, which covers the present pool's level lag. A ring take
+  is not counted as a claim, so when the DMA ring engine is built it must
+  take nothing from a pool with a held read in flight, not only one
+  waiting. The top-level reference model flags any empty completion
+  without a flag.
 - A pool that stops accepting take requests stalls completions of every
   function, because the tracker completes reads through one ordered path.
 - An HRT_CFG write also applies to up to four reads already queued inside
