@@ -70,7 +70,9 @@ module cm_ctl_errq (
   end
 
   // The same bit as a one-hot mask, built per row so that the clear does not
-  // wait for the encoded function and type.
+  // wait for the encoded function and type. The two searches are kept apart
+  // on purpose: encoding the mask puts the record behind the row chain and
+  // misses the clock by about 130 ps.
   reg [NPEND-1:0] pend_first;
   reg [CM_NERR_TYPES-1:0] row_bits;
   reg row_seen;

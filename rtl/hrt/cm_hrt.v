@@ -222,7 +222,7 @@ module cm_hrt (
 
   assign pick_ready = ~job_full;
 
-  wire pick_fire = pick_valid & ~job_full;
+  wire pick_fire = pick_valid & pick_ready;
   wire arr_job_fire = arr_valid & ~arr_hold & ~job_full & ~pick_valid;
 
   assign alloc_valid = arr_valid & arr_hold;

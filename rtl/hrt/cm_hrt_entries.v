@@ -7,7 +7,7 @@ module cm_hrt_entries #(
 
     input wire [11:0] rxd_time,
     input wire [32:0] flr_q,  // function in FLR, registered
-    input wire [32:0] wake_ok,  // pool not empty and no fetch of the function in flight
+    input wire [32:0] wake_ok,  // pool holds unclaimed words, function not in FLR
 
     // allocation
     input  wire              alloc_valid,

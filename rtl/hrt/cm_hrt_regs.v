@@ -56,8 +56,8 @@ module cm_hrt_regs (
   endgenerate
 
   // COMPLETION EVENTS
-  // A counter is read one cycle after its event, incremented the cycle after
-  // and written at the end of that cycle. A completion is at least two beats,
+  // A counter is read one cycle after its event, incremented in the next cycle
+  // and written in the one after that. A completion is at least two beats,
   // so events are two cycles apart, and a read that meets the write of the
   // previous event of its function takes the incremented value instead.
   reg ev_valid_q;
