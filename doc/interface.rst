@@ -128,6 +128,12 @@ endian: the byte at the lowest address is in bits 7:0 of its DW. The last
 beat of a TLP may be partly filled, and its unused DWs are zero on TX and
 ignored on RX.
 
+TLP prefixes reach the block in a beat of their own ahead of the header beat.
+The prefix beat carries ``rx_sop`` and holds up to four End-End prefixes,
+the first in bits 31:0, each one DW with Fmt 100 in its bits 31:29, and its
+unused DWs are zero. Local prefixes end in the controller. The block
+supports no prefix and never sends one.
+
 On TX, once ``tx_sop`` has been presented the beats of that TLP follow with
 ``tx_valid`` high until ``tx_eop``. ``tx_ready`` may stall any beat. The
 controller sends TLPs in the order it accepts them.
@@ -252,7 +258,7 @@ TLPs taken
      - 011/10010
      - ATS invalidate request, passed to the translation cache
 
-Every other Fmt/Type is unsupported. A TLP prefix (Fmt 100) is malformed.
+Every other Fmt/Type is unsupported, and so is every TLP prefix.
 A translation completion of more than 32 DW is malformed.
 
 TLPs made
@@ -274,7 +280,8 @@ TLPs made
        when ATS is on, untranslated otherwise; write-backs and MSI-X
        messages untranslated
    * - translation request
-     - MRd, 4-DW header, AT 01b, length two DW per translation
+     - MRd, 4-DW header, AT 01b, length two DW per translation, tag
+       {generation, slot} in bits 7:0
    * - invalidate completion
      - Msg, 4-DW header routed by ID (001/10010), code 02h, requester ID of
        the function, DW2 bits 31:16 the translation agent's ID, bits 2:0
@@ -368,6 +375,11 @@ Function registers (every function)
      - RO
      - 0
      - 3:0 held reads waiting
+   * - 0x0020
+     - FN_MSGS
+     - RO
+     - 0
+     - MSI-X messages sent
 
 Ring registers (VFs, DMA ring engine)
 -------------------------------------
@@ -384,7 +396,7 @@ Ring registers (VFs, DMA ring engine)
      - RING_BASE_LO, _HI
      - RW
      - 0
-     - ring base IOVA, aligned to the ring size
+     - ring base IOVA, bits 5:0 read 0
    * - 0x0108
      - RING_SIZE
      - RW
@@ -399,32 +411,83 @@ Ring registers (VFs, DMA ring engine)
      - RING_CONS
      - RW
      - 0
-     - consumer index; a write is the doorbell
+     - 13:0 consumer index; a write is the doorbell
    * - 0x0114
      - RING_PROD
      - RO
      - 0
-     - producer index
+     - 13:0 producer index
    * - 0x0118, 0x011C
      - RING_WB_LO, _HI
      - RW
      - 0
-     - write-back IOVA, 8-byte aligned
+     - write-back IOVA, bits 2:0 read 0
    * - 0x0120
      - RING_THRESH
      - RW
      - 0
-     - entries between MSI-X messages, 0 for none
+     - 14:0 entries between threshold messages, 0 for none
    * - 0x0124
      - RING_STATUS
      - RO
      - 0
-     - 0 running, 3:1 shutdown cause
+     - 0 running, 3:1 shutdown cause, 4 waiting for a translation
    * - 0x0128, 0x012C
      - RING_FAULT_LO, _HI
      - RO
      - 0
-     - IOVA of the fault
+     - IOVA of the last translation fault, page aligned
+   * - 0x0130
+     - RING_ENTRIES
+     - RO
+     - 0
+     - entries written (taken by the TX arbiter)
+   * - 0x0134
+     - RING_WBS
+     - RO
+     - 0
+     - write-backs taken by the TX arbiter
+   * - 0x0138
+     - RING_MSGS
+     - RO
+     - 0
+     - MSI-X requests made by the ring, both vectors
+   * - 0x013C
+     - RING_DISCARDS
+     - RO
+     - 0
+     - staged or numbered entries never written
+   * - 0x0140
+     - RING_SHUTDOWNS
+     - RO
+     - 0
+     - shutdowns
+
+.. list-table:: Shutdown causes (RING_STATUS bits 3:1)
+   :header-rows: 1
+
+   * - cause
+     - meaning
+   * - 0
+     - none
+   * - 1
+     - doorbell outside the occupied range, or an index of 2^k or more
+   * - 2
+     - base not aligned to the ring size when enabled
+   * - 3
+     - size outside 6 to 14 when enabled
+   * - 4
+     - translation fault: W clear twice in a row
+   * - 5
+     - translation fault: UR twice in a row
+   * - 6
+     - translation fault: CA twice in a row
+   * - 7
+     - translation fault: timeout twice in a row, or two faults of
+       different kinds
+
+RING_SIZE keeps the value written, range or not, so that enabling a ring
+with a bad size can report it. The ring registers of the PF answer UR.
 
 PF global registers
 -------------------
@@ -552,7 +615,37 @@ PF global registers
      - ATC_TIMEOUT
      - RW
      - 8000h
-     - translation timeout in cycles
+     - 19:0 translation timeout in cycles, 1,024 at least
+   * - 0x4A04
+     - ATC_REQS
+     - RO
+     - 0
+     - translation requests sent, retries included
+   * - 0x4A08
+     - ATC_MISSES
+     - RO
+     - 0
+     - lookups that missed, prefetches included
+   * - 0x4A0C
+     - ATC_FAULTS
+     - RO
+     - 0
+     - faults (W clear, UR, CA, timeout)
+   * - 0x4A10
+     - ATC_INVALS
+     - RO
+     - 0
+     - invalidate completions sent
+   * - 0x4A14
+     - ATC_UNEXP
+     - RO
+     - 0
+     - translation completions discarded
+   * - 0x4A18
+     - ATC_SWEEPS
+     - RO
+     - 0
+     - whole-function sweeps for pending ITags
 
 A write of a value outside a field's range stores the nearest limit, so a
 weight of 0 reads back 1 and a cap of 100 reads back 64. For a function with
@@ -561,8 +654,68 @@ POOL_CFG holds, because a cap of 2 or 3 blocks can leave a ring waiting for
 16 words that refill will never bring. POOL_CFG and HRT_CFG of function f
 exist for f = 0 to 32.
 
-The MSI-X table holds two vectors per function with the standard layout, and
-the PBA their pending bits.
+MSI-X table and PBA
+-------------------
+
+Each function has two vectors. The table entry of vector v is at
+0x2000 + 16v and the PBA is one QW at 0x3000, both with the Base
+Specification layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x2000 + 16v
+     - message address low
+     - RW
+     - 0
+     - bits 1:0 read 0
+   * - 0x2004 + 16v
+     - message address high
+     - RW
+     - 0
+     -
+   * - 0x2008 + 16v
+     - message data
+     - RW
+     - 0
+     -
+   * - 0x200C + 16v
+     - vector control
+     - RW
+     - 1
+     - 0 mask
+   * - 0x3000
+     - PBA
+     - RO
+     - 0
+     - bit v pending; writes are ignored
+   * - 0x3004
+     - PBA high
+     - RO
+     - 0
+     -
+
+Other offsets in the two regions are unmapped.
+
+.. list-table:: Vectors
+   :header-rows: 1
+
+   * - function
+     - vector 0
+     - vector 1
+   * - PF
+     - a source changed state (SRC_EVENT)
+     - a known-answer test failed, or an error record went to the overflow
+       pending bits because the error queue was full
+   * - VF
+     - ring threshold reached
+     - ring shut down
+
 
 Entropy reads
 =============
@@ -725,12 +878,131 @@ another function), resets the pointers and then sweeps. Held reads waiting
 on the pool stay waiting and complete at their deadline or when refill
 resumes.
 
-Translation and invalidation
-============================
+DMA rings
+=========
 
-The translation cache and the DMA ring engine are not built yet. Their rules
-are fixed here because the protocol models check them and the units will be
-built to them.
+Each VF has one ring of 2^k entries of 64 bytes in I/O virtual space. The
+device writes entries at the producer index and the driver returns them by
+writing the consumer index. Entry i is at RING_BASE + 64i.
+
+- A ring is ready when it is enabled and running, bus mastering is on for
+  its function, it is not full, its pool holds at least 16 words, no held
+  read of its function is waiting or being served, and, while ATS is
+  enabled for the function, its current page has a valid translation in
+  the translation cache. Ready rings are served round robin. A ring that
+  waits for a translation, for TX credits or for its pool does not hold up
+  another ring.
+- An entry is 16 pool words granted at once, staged whole in the engine and
+  written as one 64-byte MemWr with all byte enables set: word j of the
+  grant is DW j of the payload. It is never short, padded or repeated. The
+  write carries AT = translated and the host address while ATS is enabled,
+  and AT = untranslated and the IOVA otherwise. A header is 3 DW when the
+  address is below 4 GiB and 4 DW above.
+- A double-error word in a staged entry discards the whole entry. The
+  function's double-error report and counters behave as for a held read,
+  the entry counts in RING_DISCARDS, and the ring takes a fresh grant.
+- The ring is full when the producer is one entry behind the consumer,
+  modulo 2^k. It resumes after a doorbell frees an entry.
+- The producer advances when the TX arbiter takes an entry's write. RING_PROD
+  is the index of the next entry to write.
+- A write-back of 8 bytes goes to RING_WB, untranslated: DW0 the producer
+  index and DW1 RING_STATUS. It is enqueued once entries have been written
+  since the last write-back and the ring has no further ready entry, or
+  after every 8 entries, and after a shutdown.
+- When RING_THRESH is not zero and the entries written since the last
+  threshold message reach it, vector 0 is requested once the TX arbiter has
+  taken the write-back that reports them, and the count restarts. A
+  shutdown requests vector 1 once its write-back has been taken.
+- Data, write-back and message of a ring leave in that order.
+
+Enabling a ring (RING_CTRL bit 0 from 0 to 1) clears RING_PROD, RING_CONS
+and the entry counts and checks RING_BASE and RING_SIZE. A size outside 6 to
+14 or a base not aligned to 2^k x 64 bytes shuts the ring down at once.
+Clearing the enable stops the ring. Its writes not yet taken by the TX
+arbiter are dropped and counted in RING_DISCARDS, and no write-back or
+message follows. While a ring is enabled, writes to RING_BASE and RING_SIZE
+are ignored and a write to RING_WB takes effect at the next write-back.
+A doorbell while the ring is disabled or shut down is stored and checked at
+the next enable, which clears it anyway. A doorbell that moves the consumer
+outside the range from the consumer to the producer, or names an index of
+2^k or more, shuts the ring down.
+
+A shutdown stops the ring, drops its writes not yet taken by the TX
+arbiter, records its cause in RING_STATUS (and for a translation fault the
+IOVA in RING_FAULT), sends the status write-back and requests vector 1.
+Only a new enable restarts it.
+
+Bus mastering off stops every ring of the function and drops its unsent
+writes, but leaves the rings enabled. They resume when bus mastering
+returns. MSI-X messages and write-backs are not sent while it is off.
+
+MSI-X
+=====
+
+An event sets its vector's pending bit. A vector whose pending bit is set is
+sent when MSI-X is enabled for the function, neither the function mask nor
+the vector mask is set and bus mastering is on, and its pending bit clears
+when the TX arbiter takes the message. The message is a 1-DW MemWr,
+untranslated, to the table's address with the table's data, with a 4-DW
+header above 4 GiB. Pending vectors of different functions are sent round
+robin. FN_MSGS counts the function's messages. An event while the vector is
+pending is merged with it. FLR returns the function's table, PBA and
+FN_MSGS to reset values, so its pending events are lost.
+
+Translation cache
+=================
+
+The cache holds 64 translations in flops, tagged by function and 4 KiB IOVA
+page, for ring data only. Write-backs and messages are untranslated, which
+ATS always permits. A miss sends an ATS translation request of one
+translation (a 4-DW MemRd with AT = translation request, Length 2, every
+byte enable set) with the function's requester ID. Up to 8 requests are
+outstanding, requests for one page are merged, and their tags are {generation
+in bits 7:3, slot in bits 2:0}. Requests are sent only while the function's
+bus mastering is on.
+
+When a ring's producer enters the second half of a page, the next page in
+ring order is requested, wrapping to the base page after the last. The
+current and next pages of an enabled ring are never replaced, and a full
+cache replaces another entry round robin.
+
+A translation completion carries a 2-DW entry. Its first data DW holds
+translated address bits 63:32 and its second bits 31:12 with the flags,
+both in the Base Specification bit numbering as header DWs are: R in bit 0,
+W in bit 1, U in bit 2, N in bit 10 and S in bit 11.
+
+- A success with W set installs the page. With S set the translation covers
+  a larger naturally aligned range, and only the requested 4 KiB page is
+  installed, at its offset inside that range.
+- U set installs the page as untranslated only: ring writes to it go
+  untranslated to the IOVA.
+- N, R and the other flags are ignored. Ring writes never set No Snoop.
+- W clear, a UR or CA status, or no completion within ATC_TIMEOUT cycles of
+  sending is a fault. Nothing is installed, and the request is sent again
+  at once. A second fault in a row for the same function shuts its ring down
+  (see "DMA rings"). A success clears the count.
+- A completion whose tag, generation or function matches no outstanding
+  request, or whose request was marked stale, is discarded. One that matches
+  no request is counted in ATC_UNEXP and reported as an unexpected
+  completion. A stale one is counted in ATC_UNEXP only, and its page is
+  requested again if a ring still needs it.
+- A slot that timed out is not reused until its late completion arrives or a
+  second ATC_TIMEOUT interval passes.
+
+An invalidate request (a message routed by ID with code 01h, a 4-DW header
+and 2 DW of data giving the untranslated address and S) names its ITag in
+header bits 4:0 of the tag field. It clears every entry of the function in
+the page or larger range it names and marks overlapping outstanding requests
+stale, records the newest write number given, waits until every write up
+to that number has been taken by the TX arbiter or dropped, and then sends
+an invalidate completion (code 02h, completion count 1, the ITag's bit set
+in the ITag vector) to the requester ID of the invalidate request. Queued
+invalidates are served in arrival order.
+
+Translation and invalidation rules
+----------------------------------
+
+The protocol models check these rules (see the protocol model notes).
 
 - A ring write takes its sequence number at the final lookup, after its
   entry is staged. The ring engine reports the oldest number in flight, and
@@ -750,7 +1022,9 @@ built to them.
   function with pending bits is served by clearing all of its entries and
   marking all of its outstanding requests stale, then draining as above, and
   one completion is enqueued for each ITag pending when that sweep started.
-  An ITag that becomes pending during a sweep waits for a later sweep.
+  An ITag that becomes pending during a sweep waits for a later sweep. The
+  completions of a sweep go to the requester ID of the function's latest
+  invalidate request.
 - When a function's ATS enable falls, the cache clears all of its entries
   and marks its outstanding requests stale, and the ring engine drops its
   numbered writes not yet taken by the TX arbiter. No lookup for the
@@ -821,6 +1095,23 @@ Where requests meet
      - the new value applies from the next refill pick or the next arrival
    * - an error while the error queue is full
      - pending bit set, header dropped, one overflow record later
+   * - a doorbell and an entry write of the same ring
+     - the doorbell is checked against the producer index after the write
+   * - a ring disable, bus mastering off, ATS enable fall or FLR and a ring
+       write not yet taken by the TX arbiter
+     - the write is dropped and its number retires; a write already taken is
+       sent
+   * - an invalidation and a final lookup of the same page
+     - a lookup in its first stage in the clear cycle misses and its entry is
+       discarded; a numbered write is covered by the drain
+   * - an invalidation and a translation completion for the same page in one
+       cycle
+     - the completion is applied first and then cleared, so the page is
+       requested again
+   * - an MSI-X event in the cycle its vector's message is taken
+     - the pending bit stays set and a second message follows
+   * - a table write and a pending message of that vector
+     - the message uses the table as it is when the message is built
 
 Resets
 ======
@@ -883,6 +1174,10 @@ reported once.
      - Cpl UR
      - dropped
      - malformed
+   * - a TLP prefix
+     - Cpl UR
+     - dropped
+     - unsupported request
    * - poisoned (EP set)
      - Cpl UR
      - dropped
@@ -914,8 +1209,9 @@ reported once.
   does not exist.
 - A non-posted request that is not a memory read (I/O, configuration,
   atomics, locked reads) gets a Cpl UR with byte count 4 and lower address 0.
-- A TLP with a prefix cannot be parsed. It is dropped, with no completion,
-  and reported as malformed.
+- A request with a prefix is answered with the requester ID and tag of its
+  header beat, and its error record logs that header beat. A prefixed
+  completion or message is dropped and reported the same way.
 - Translation completions and invalidate requests with EP set or a length
   that does not match their data are dropped and reported. An invalidate
   request to a function that does not exist is an unsupported request.
@@ -1071,9 +1367,99 @@ DMA ring engine and pool manager
 ``dma_pool_req_valid``, ``pool_dma_req_ready``, ``dma_pool_req_func``;
 ``pool_dma_gnt_valid``, ``pool_dma_gnt_ok`` (16 words or none);
 ``pool_dma_word_valid``, ``pool_dma_word_data[31:0]``, ``pool_dma_word_bad``;
-``pool_dma_avail[32:0]`` (at least 16 words and no held read waiting);
-``dma_pool_ring_on[32:0]`` (ring enabled with free entries).
-``pool_dma_req_ready`` is low in a cycle with a held-read take request.
+``pool_dma_avail[32:0]`` (at least 16 words, no held read waiting or being
+served); ``dma_pool_ring_on[32:0]`` (ring enabled with free entries).
+``pool_dma_req_ready`` is low in a cycle with a held-read take request. A
+grant is refused (``pool_dma_gnt_ok`` low) while a held read of the function
+waits or has claimed words not yet taken, so a ring take never reduces the
+words a read was promised.
+
+DMA ring engine and translation cache
+-------------------------------------
+
+One lookup port, valid/ready, carries three kinds of request. Every accepted
+request is answered exactly two cycles later, in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``dma_atc_lk_valid``, ``atc_dma_lk_ready``
+     - 1, 1
+     - lookup request
+   * - ``dma_atc_lk_kind``
+     - 2
+     - 0 probe (is the current page cached?), 1 final (number the write),
+       2 prefetch (request the page if missing, answer ignored)
+   * - ``dma_atc_lk_func``, ``dma_atc_lk_page``
+     - 6, 52
+     - function and IOVA bits 63:12
+   * - ``atc_dma_an_valid``, ``atc_dma_an_hit``
+     - 1, 1
+     - answer; hit means a valid translation
+   * - ``atc_dma_an_untr``
+     - 1
+     - the page is untranslated only (U set)
+   * - ``atc_dma_an_addr``
+     - 52
+     - host page bits 63:12 (the IOVA page with ``an_untr``)
+   * - ``atc_dma_an_seq``
+     - 8
+     - write number, with a final hit
+   * - ``atc_dma_fill``
+     - 33
+     - one-cycle pulse: a translation of function f was installed
+   * - ``atc_dma_clear``
+     - 33
+     - one-cycle pulse: entries of f were cleared or its requests marked
+       stale
+   * - ``atc_dma_stop_valid``, ``atc_dma_stop_func``
+     - 1, 6
+     - second fault in a row: shut f's ring down
+   * - ``atc_dma_stop_cause``, ``atc_dma_stop_page``
+     - 3, 52
+     - RING_STATUS cause (4 to 7) and the faulting IOVA page
+   * - ``dma_atc_ring_on``
+     - 33
+     - ring enabled and running, so its current and next pages are kept
+   * - ``dma_atc_oldest``
+     - 8
+     - count of numbered writes retired, modulo 256
+
+- A miss of a probe, a final lookup or a prefetch starts a translation
+  request unless one for the page is outstanding or the function's bus
+  mastering is off. A probe or final hit makes the entry the ring's current
+  page, and a prefetch makes the page its next page. While the ring is on,
+  neither is replaced.
+- The engine sends lookups only for functions whose ATS enable is high, and
+  the cache answers a miss to a lookup of a function whose ATS enable is
+  low. Both units act on ``ats_en`` through one register stage at the top
+  level, so the fall reaches them in the same cycle.
+- The cache gives write numbers from 0 after reset, one per final hit, in
+  order. The engine retires numbers in the same order, when the TX arbiter
+  takes the write's last beat or when the write is dropped, and a dropped
+  write behind an unsent one retires after it. ``dma_atc_oldest`` is
+  registered, so it lags by a cycle, which only delays a drain. An
+  invalidation that recorded n as the next number to give completes its
+  drain once ``(dma_atc_oldest - n) mod 256`` is below 128.
+- A clear in the cycle a final lookup is in its first stage makes that
+  lookup miss. A final lookup already numbered is covered by the drain.
+- After a probe miss the engine waits for a fill or clear pulse of the
+  function before it probes again. A clear pulse also makes it probe again
+  before the next entry.
+
+DMA ring engine, MSI-X and function control
+-------------------------------------------
+
+``dma_msix_valid``, ``dma_msix_func[5:0]``, ``dma_msix_vec``: one-cycle
+event pulse, no ready. ``sfe_health_event`` is PF vector 0 and
+``ctl_msix_err`` (pulse) PF vector 1. ``dma_flr_done[32:0]`` marks functions
+with no ring work left in the engine (nothing staged, numbered or waiting to
+be sent) while ``ctl_flr_busy`` is set, and function control waits for it.
+``dma_ctl_ded_valid``, ``dma_ctl_ded_func`` report a double-error entry as
+``pool_ctl_ded_valid`` does.
 
 TX arbiter ports
 ----------------
@@ -1081,10 +1467,42 @@ TX arbiter ports
 Each producer port is a packet stream: ``<p>_txa_valid``, ``txa_<p>_ready``,
 ``<p>_txa_sop``, ``<p>_txa_eop``, ``<p>_txa_data[127:0]``. The first beat is a
 descriptor from the descriptor layouts in the TLP include file, and the
-payload beats follow. The ports are ``rxd`` and ``hrt`` (completion
-descriptors), ``pst`` (posted descriptors: MemWr and invalidate completion)
-and ``npr`` (translation requests). ``txa_ctl_pending[32:0]`` marks functions
-with a TLP accepted but not yet sent.
+payload beats follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - producer
+     - TLPs
+   * - ``rxd``
+     - RX decode
+     - register completions, UR and CA
+   * - ``hrt``
+     - held-read tracker
+     - entropy completions
+   * - ``hrt_exp``
+     - held-read tracker
+     - expired entropy completions that took no pool words
+   * - ``dma``
+     - DMA ring engine
+     - ring entries and write-backs (posted)
+   * - ``msix``
+     - MSI-X
+     - messages (posted)
+   * - ``atc_inv``
+     - translation cache
+     - invalidate completions (posted)
+   * - ``atc_req``
+     - translation cache
+     - translation requests (non-posted, descriptor only)
+
+The three posted ports are merged into one posted queue a whole TLP at a
+time, round robin, and enqueue order is the order of that merge. The merge
+passes beats straight through, so a producer's TLP counts for register-read
+ordering from its first beat and is taken when its last beat is accepted.
+``txa_ctl_pending[32:0]`` marks functions with a TLP accepted but not yet
+sent.
 
 Function control
 ----------------

@@ -19,6 +19,7 @@
 #define CM_FN_READS         0x0014u /* window reads completed */
 #define CM_FN_BUSY          0x0018u /* busy window completions */
 #define CM_FN_HELD          0x001Cu /* [3:0] held reads waiting */
+#define CM_FN_MSGS          0x0020u /* MSI-X messages sent */
 
 /* Ring, VFs */
 #define CM_RING_BASE_LO     0x0100u
@@ -33,6 +34,38 @@
 #define CM_RING_STATUS      0x0124u
 #define CM_RING_FAULT_LO    0x0128u
 #define CM_RING_FAULT_HI    0x012Cu
+#define CM_RING_ENTRIES     0x0130u
+#define CM_RING_WBS         0x0134u
+#define CM_RING_MSGS        0x0138u
+#define CM_RING_DISCARDS    0x013Cu
+#define CM_RING_SHUTDOWNS   0x0140u
+#define CM_RING_ENABLE      (1u << 0)         /* RING_CTRL */
+#define CM_RING_RUNNING     (1u << 0)         /* RING_STATUS */
+#define CM_RING_CAUSE(v)    (((v) >> 1) & 7u)
+#define CM_RING_XLAT_WAIT   (1u << 4)
+#define CM_CAUSE_NONE       0u
+#define CM_CAUSE_DOORBELL   1u
+#define CM_CAUSE_BASE       2u
+#define CM_CAUSE_SIZE       3u
+#define CM_CAUSE_XLAT_W     4u
+#define CM_CAUSE_XLAT_UR    5u
+#define CM_CAUSE_XLAT_CA    6u
+#define CM_CAUSE_XLAT_TIMEOUT 7u
+#define CM_RING_K_MIN       6u
+#define CM_RING_K_MAX       14u
+
+/* MSI-X, every function: two vectors */
+#define CM_MSIX_ADDR_LO(v)  (0x2000u + 16u * (v))
+#define CM_MSIX_ADDR_HI(v)  (0x2004u + 16u * (v))
+#define CM_MSIX_DATA(v)     (0x2008u + 16u * (v))
+#define CM_MSIX_CTRL(v)     (0x200Cu + 16u * (v))
+#define CM_MSIX_MASK        (1u << 0)
+#define CM_PBA_LO           0x3000u
+#define CM_PBA_HI           0x3004u
+#define CM_VEC_HEALTH       0u /* PF */
+#define CM_VEC_ERROR        1u /* PF */
+#define CM_VEC_THRESH       0u /* VF */
+#define CM_VEC_RING_ERR     1u /* VF */
 
 /* PF global: function control */
 #define CM_GLB_ID           0x4000u
@@ -87,7 +120,13 @@
 #define CM_HRT_EXPIRED      0x4904u
 
 /* PF global: translation cache */
-#define CM_ATC_TIMEOUT      0x4A00u
+#define CM_ATC_TIMEOUT      0x4A00u /* [19:0] cycles, 1,024 at least */
+#define CM_ATC_REQS         0x4A04u
+#define CM_ATC_MISSES       0x4A08u
+#define CM_ATC_FAULTS       0x4A0Cu
+#define CM_ATC_INVALS       0x4A10u
+#define CM_ATC_UNEXP        0x4A14u
+#define CM_ATC_SWEEPS       0x4A18u
 
 /* Held-read completion header, DW0 of the payload */
 #define CM_EH_BYTES(h)      ((h) & 0xFFu)

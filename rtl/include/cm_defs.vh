@@ -64,3 +64,35 @@ localparam CM_RD_LEN_W = 5;
 localparam CM_ERRQ_DEPTH = 4;
 localparam CM_ERR_TYPE_W = 3;
 localparam CM_NERR_TYPES = 7;
+
+// DMA RING ENGINE
+localparam CM_RING_K_MIN = 6;
+localparam CM_RING_K_MAX = 14;
+localparam CM_RING_K_W = 4;
+localparam CM_RING_IDX_W = 14;
+localparam CM_RING_THRESH_W = 15;
+localparam CM_ENTRY_BYTES = 64;
+localparam CM_WB_ENTRIES = 8;  // entries between write-backs at most
+localparam CM_WSEQ_W = 8;  // write numbers
+localparam CM_PAGE_W = 52;  // IOVA and host page, address bits 63:12
+localparam CM_PAGE_ENTRIES = 64;  // ring entries per 4 KiB page
+
+// TRANSLATION CACHE
+localparam CM_ATC_ENTRIES = 64;
+localparam CM_ATC_IDX_W = 6;
+localparam CM_ATC_SLOTS = 8;
+localparam CM_ATC_SLOT_W = 3;
+localparam CM_ATC_GEN_W = 5;
+localparam CM_ATC_TIMEOUT_W = 20;
+localparam CM_ATC_TIMEOUT_MIN = 1024;
+localparam CM_ATC_TIMEOUT_DEF = 32768;
+localparam CM_INVQ_DEPTH = 4;
+localparam CM_NITAG = 32;
+
+// MSI-X
+localparam CM_MSIX_VECS = 2;
+localparam CM_VEC_HEALTH = 0;  // PF
+localparam CM_VEC_ERROR = 1;  // PF
+localparam CM_VEC_THRESH = 0;  // VF
+localparam CM_VEC_RING_ERR = 1;  // VF
+

@@ -20,6 +20,7 @@ localparam CM_FN_HEALTH = 16'h0010;  // sfe
 localparam CM_FN_READS = 16'h0014;  // hrt
 localparam CM_FN_BUSY = 16'h0018;  // hrt
 localparam CM_FN_HELD = 16'h001C;  // hrt
+localparam CM_FN_MSGS = 16'h0020;  // msix
 
 // RING (VFs, dma)
 localparam CM_RING_BASE_LO = 16'h0100;
@@ -34,6 +35,20 @@ localparam CM_RING_THRESH = 16'h0120;
 localparam CM_RING_STATUS = 16'h0124;
 localparam CM_RING_FAULT_LO = 16'h0128;
 localparam CM_RING_FAULT_HI = 16'h012C;
+localparam CM_RING_ENTRIES = 16'h0130;
+localparam CM_RING_WBS = 16'h0134;
+localparam CM_RING_MSGS = 16'h0138;
+localparam CM_RING_DISCARDS = 16'h013C;
+localparam CM_RING_SHUTDOWNS = 16'h0140;
+
+// MSI-X (every function)
+localparam CM_MSIX_ENTRY_BYTES = 16'h0010;
+localparam CM_MSIX_ADDR_LO = 16'h0000;  // inside an entry
+localparam CM_MSIX_ADDR_HI = 16'h0004;
+localparam CM_MSIX_DATA = 16'h0008;
+localparam CM_MSIX_CTRL = 16'h000C;
+localparam CM_PBA_LO = 16'h3000;
+localparam CM_PBA_HI = 16'h3004;
 
 // PF GLOBAL: FUNCTION CONTROL
 localparam CM_GLB_ID = 16'h4000;
@@ -71,6 +86,12 @@ localparam CM_HRT_EXPIRED = 16'h4904;
 
 // PF GLOBAL: TRANSLATION CACHE
 localparam CM_ATC_TIMEOUT = 16'h4A00;
+localparam CM_ATC_REQS = 16'h4A04;
+localparam CM_ATC_MISSES = 16'h4A08;
+localparam CM_ATC_FAULTS = 16'h4A0C;
+localparam CM_ATC_INVALS = 16'h4A10;
+localparam CM_ATC_UNEXP = 16'h4A14;
+localparam CM_ATC_SWEEPS = 16'h4A18;
 
 // FIELDS
 localparam CM_POOL_ZERO_FUNC_LO = 0;  // 6 bits
@@ -87,3 +108,18 @@ localparam CM_CND_ST_ENABLED = 3;
 localparam CM_GLB_VF_NUM_LO = 0;  // 6 bits
 localparam CM_GLB_VF_ENABLE = 8;
 localparam CM_GLB_VF_FLR_BUSY = 9;
+localparam CM_RING_CTRL_ENABLE = 0;
+localparam CM_RING_ST_RUNNING = 0;
+localparam CM_RING_ST_CAUSE_LO = 1;  // 3 bits
+localparam CM_RING_ST_XLAT_WAIT = 4;
+localparam CM_MSIX_CTRL_MASK = 0;
+
+// RING SHUTDOWN CAUSES
+localparam CM_CAUSE_NONE = 3'd0;
+localparam CM_CAUSE_DOORBELL = 3'd1;
+localparam CM_CAUSE_BASE = 3'd2;
+localparam CM_CAUSE_SIZE = 3'd3;
+localparam CM_CAUSE_XLAT_W = 3'd4;
+localparam CM_CAUSE_XLAT_UR = 3'd5;
+localparam CM_CAUSE_XLAT_CA = 3'd6;
+localparam CM_CAUSE_XLAT_TIMEOUT = 3'd7;  // also two faults of different kinds

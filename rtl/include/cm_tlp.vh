@@ -135,3 +135,21 @@ localparam CM_ERR_MALFORMED = 3'd3;
 localparam CM_ERR_UNEXP_CPL = 3'd4;
 localparam CM_ERR_CORR_INT = 3'd5;
 localparam CM_ERR_UNCORR_INT = 3'd6;
+
+// TRANSLATION COMPLETION DATA
+// Second data DW of an entry, in header-DW bit numbering; the first data DW
+// holds translated address bits 63:32.
+localparam CM_XC_R = 0;
+localparam CM_XC_W = 1;
+localparam CM_XC_U = 2;
+localparam CM_XC_N = 10;
+localparam CM_XC_S = 11;
+localparam CM_XC_ADDR_LO = 12;
+
+// INVALIDATE REQUEST
+// ITag in bits 4:0 of the tag field of DW1; DW2 bits 31:16 the device ID.
+// Data as a translation completion entry: address bits 63:32, then 31:12
+// with S in bit 11.
+localparam CM_INV_ITAG_LO = 8;
+localparam CM_INV_ITAG_W = 5;
+
