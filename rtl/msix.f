@@ -1,0 +1,3 @@
++incdir+include
+lib/cm_fifo.v
+msix/cm_msix.v

@@ -1,0 +1,410 @@
+// MSI-X tables, pending bits and messages of the 33 functions.
+module cm_msix (
+    input wire clk,
+    input wire rst_n,
+
+    // REGISTER BUS
+    input  wire        rb_valid,
+    input  wire        rb_write,
+    input  wire [31:0] rb_wdata,
+    input  wire [ 3:0] rb_be,
+    input  wire [ 5:0] rb_func,
+    input  wire [15:0] rb_addr,
+    output reg         msix_rb_hit,
+    output reg  [31:0] msix_rb_rdata,
+
+    // SIDEBAND AND FUNCTION CONTROL
+    input wire [32:0] msix_en,
+    input wire [32:0] msix_fmask,
+    input wire [32:0] bus_master_en,
+    input wire [32:0] ctl_flr_busy,
+
+    // EVENTS
+    input wire       dma_msix_valid,
+    input wire [5:0] dma_msix_func,
+    input wire       dma_msix_vec,
+    input wire       sfe_health_event,
+    input wire       ctl_msix_err,
+
+    // TX ARBITER, POSTED
+    output wire         msix_txa_valid,
+    input  wire         txa_msix_ready,
+    output wire         msix_txa_sop,
+    output wire         msix_txa_eop,
+    output wire [127:0] msix_txa_data
+);
+
+  // The shared include files hold more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  `include "cm_regs.vh"
+  `include "cm_tlp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NF = CM_NFUNC;
+  localparam NV = CM_NFUNC * CM_MSIX_VECS;
+  localparam IW = CM_FUNC_W + 1;  // vector index {function, vector}
+  localparam [NV-1:0] ONE = {{(NV - 1) {1'b0}}, 1'b1};
+
+  function [NV-1:0] decode;
+    input [IW-1:0] index;
+    begin
+      decode = ONE << index;
+    end
+  endfunction
+
+  function [IW-1:0] encode;
+    input [NV-1:0] hot;
+    integer i;
+    begin
+      encode = {IW{1'b0}};
+      for (i = 0; i < NV; i = i + 1) begin
+        if (hot[i]) begin
+          encode = encode | i[IW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Bit i is the OR of bits i down to 0, in log2(NV) levels.
+  function [NV-1:0] prefix_or;
+    input [NV-1:0] bits;
+    reg [NV-1:0] acc;
+    integer span;
+    begin
+      acc = bits;
+      for (span = 1; span < NV; span = span * 2) begin
+        acc = acc | (acc << span);
+      end
+      prefix_or = acc;
+    end
+  endfunction
+
+  function [31:0] merge;
+    input [31:0] old;
+    input [31:0] wdata;
+    input [3:0] be;
+    integer b;
+    begin
+      merge = old;
+      for (b = 0; b < 4; b = b + 1) begin
+        if (be[b]) begin
+          merge[8*b+:8] = wdata[8*b+:8];
+        end
+      end
+    end
+  endfunction
+
+  // STATE
+  reg     [  31:0] table_addr_lo_q[0:NV-1];  // bits 1:0 stay 0
+  reg     [  31:0] table_addr_hi_q[0:NV-1];
+  reg     [  31:0] table_data_q   [0:NV-1];
+  reg     [NV-1:0] table_mask_q;
+  reg     [NV-1:0] pending_q;
+  reg     [  31:0] msgs_q         [0:NF-1];
+
+  integer          i;
+
+  // PER-VECTOR CONTROLS
+  reg     [NV-1:0] flr_vec;
+  reg     [NV-1:0] allow_vec;
+
+  always @(*) begin
+    for (i = 0; i < NV; i = i + 1) begin
+      flr_vec[i]   = ctl_flr_busy[i/2];
+      allow_vec[i] = msix_en[i/2] & ~msix_fmask[i/2] & bus_master_en[i/2] & ~ctl_flr_busy[i/2];
+    end
+  end
+
+  // EVENTS
+  wire dma_event = dma_msix_valid && (dma_msix_func < NF);
+  reg [NV-1:0] event_hot;
+
+  always @(*) begin
+    event_hot = {NV{1'b0}};
+    if (dma_event) begin
+      event_hot = decode({dma_msix_func, dma_msix_vec});
+    end
+    event_hot[CM_VEC_HEALTH] = event_hot[CM_VEC_HEALTH] | sfe_health_event;
+    event_hot[CM_VEC_ERROR]  = event_hot[CM_VEC_ERROR] | ctl_msix_err;
+  end
+
+  // OUTPUT STAGE
+  reg out_valid_q;
+  reg out_payload_q;  // the payload beat is offered
+  reg [IW-1:0] out_index_q;
+  reg [127:0] out_beat_q;
+  reg [31:0] out_data_q;
+
+  wire out_take = out_valid_q && txa_msix_ready;
+  wire out_done = out_take && out_payload_q;
+  wire [NV-1:0] done_hot = out_done ? decode(out_index_q) : {NV{1'b0}};
+
+  // PENDING BITS
+  // An event in the cycle the last beat is taken wins over the clear, so the
+  // vector is sent again.
+  wire [NV-1:0] pending_d = ~flr_vec & ((pending_q & ~done_hot) | event_hot);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= {NV{1'b0}};
+    end else begin
+      pending_q <= pending_d;
+    end
+  end
+
+  // SENDABLE VECTORS
+  // The pick runs one cycle behind the pending bits and the pick register one
+  // more, so a picked vector is checked again against the current state
+  // before its descriptor is built.
+  reg [NV-1:0] sendable_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sendable_q <= {NV{1'b0}};
+    end else begin
+      sendable_q <= pending_d & ~table_mask_q & allow_vec;
+    end
+  end
+
+  // ROUND-ROBIN PICK
+  reg pick_valid_q;
+  reg [IW-1:0] pick_index_q;
+  reg [NV-1:0] pick_above_q;  // vectors after the last one sent
+
+  // The held pick and the message on the port keep their pending bits until
+  // the last beat is taken, so both are kept out of the request.
+  wire [NV-1:0] pick_hot = pick_valid_q ? decode(pick_index_q) : {NV{1'b0}};
+  wire [NV-1:0] out_hot = out_valid_q ? decode(out_index_q) : {NV{1'b0}};
+  wire [NV-1:0] request = sendable_q & ~pick_hot & ~out_hot;
+  wire [NV-1:0] request_above = request & pick_above_q;
+  wire [NV-1:0] candidates = (|request_above) ? request_above : request;
+  wire [NV-1:0] grant_hot = candidates & ~(prefix_or(candidates) << 1);
+
+  // A pick is held until it is built or no longer sendable.
+  wire [NV-1:0] ready_now = pending_q & ~table_mask_q & allow_vec;
+  wire pick_ok = |(pick_hot & ready_now);
+  wire build = pick_ok && (!out_valid_q || out_done);
+  wire pick_load = !pick_ok || build;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_index_q <= {IW{1'b0}};
+      pick_above_q <= {NV{1'b0}};
+    end else begin
+      if (pick_load) begin
+        pick_valid_q <= |request;
+        pick_index_q <= encode(grant_hot);
+      end
+      if (build) begin
+        for (i = 0; i < NV; i = i + 1) begin
+          pick_above_q[i] <= (i > pick_index_q);
+        end
+      end
+    end
+  end
+
+  // PICKED ENTRY
+  reg [63:0] pick_addr;
+  reg [31:0] pick_data;
+
+  always @(*) begin
+    pick_addr = 64'd0;
+    pick_data = 32'd0;
+    for (i = 0; i < NV; i = i + 1) begin
+      pick_addr = pick_addr | ({64{pick_hot[i]}} & {table_addr_hi_q[i], table_addr_lo_q[i]});
+      pick_data = pick_data | ({32{pick_hot[i]}} & table_data_q[i]);
+    end
+  end
+
+  // DESCRIPTOR
+  reg [127:0] descriptor;
+
+  always @(*) begin
+    descriptor = 128'd0;
+    descriptor[CM_PD_FUNC_LO+:CM_FUNC_W] = pick_index_q[IW-1:1];
+    descriptor[CM_PD_KIND] = 1'b0;
+    descriptor[CM_PD_AT_LO+:2] = CM_AT_UNTRANSLATED;
+    descriptor[CM_PD_LEN_LO+:10] = 10'd1;
+    descriptor[CM_PD_FBE_LO+:4] = 4'b1111;
+    descriptor[CM_PD_LBE_LO+:4] = 4'b0000;
+    descriptor[CM_PD_ADDR_LO+:64] = pick_addr;
+  end
+
+  // MESSAGE BEATS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q   <= 1'b0;
+      out_payload_q <= 1'b0;
+      out_index_q   <= {IW{1'b0}};
+      out_beat_q    <= 128'd0;
+      out_data_q    <= 32'd0;
+    end else if (build) begin
+      out_valid_q   <= 1'b1;
+      out_payload_q <= 1'b0;
+      out_index_q   <= pick_index_q;
+      out_beat_q    <= descriptor;
+      out_data_q    <= pick_data;
+    end else if (out_done) begin
+      out_valid_q   <= 1'b0;
+      out_payload_q <= 1'b0;
+    end else if (out_take) begin
+      out_payload_q <= 1'b1;
+      out_beat_q    <= {96'd0, out_data_q};
+    end
+  end
+
+  assign msix_txa_valid = out_valid_q;
+  assign msix_txa_sop   = !out_payload_q;
+  assign msix_txa_eop   = out_payload_q;
+  assign msix_txa_data  = out_beat_q;
+
+  // MESSAGE COUNTS
+  reg count_valid_q;
+  reg [CM_FUNC_W-1:0] count_func_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_valid_q <= 1'b0;
+      count_func_q  <= {CM_FUNC_W{1'b0}};
+    end else begin
+      count_valid_q <= out_done;
+      count_func_q  <= out_index_q[IW-1:1];
+    end
+  end
+
+  reg [31:0] count_sel;
+
+  always @(*) begin
+    count_sel = 32'd0;
+    for (i = 0; i < NF; i = i + 1) begin
+      count_sel = count_sel | ({32{{26'd0, count_func_q} == i}} & msgs_q[i]);
+    end
+  end
+
+  wire [31:0] count_next = count_sel + 32'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < NF; i = i + 1) begin
+        msgs_q[i] <= 32'd0;
+      end
+    end else begin
+      for (i = 0; i < NF; i = i + 1) begin
+        if (ctl_flr_busy[i]) begin
+          msgs_q[i] <= 32'd0;
+        end else if (count_valid_q && ({26'd0, count_func_q} == i)) begin
+          msgs_q[i] <= count_next;
+        end
+      end
+    end
+  end
+
+  // DECODE
+  wire func_ok = (rb_func < NF);
+  wire hit_msgs = func_ok && (rb_addr == CM_FN_MSGS);
+  wire hit_table = func_ok && (rb_addr[15:5] == CM_REGION_MSIX[15:5]);
+  wire hit_pba = func_ok && (rb_addr[15:3] == CM_PBA_LO[15:3]);
+  wire hit = hit_msgs || hit_table || hit_pba;
+
+  wire [IW-1:0] rb_index = {rb_func, rb_addr[4]};
+  wire [1:0] rb_field = rb_addr[3:2];
+  wire table_write = rb_valid && rb_write && hit_table;
+
+  // BUS READS
+  // Selected by AND-OR, so a function number past the last reads 0.
+  reg [31:0] read_addr_lo;
+  reg [31:0] read_addr_hi;
+  reg [31:0] read_data;
+  reg read_mask;
+  reg [31:0] read_msgs;
+  reg [1:0] read_pba;
+
+  always @(*) begin
+    read_addr_lo = 32'd0;
+    read_addr_hi = 32'd0;
+    read_data = 32'd0;
+    read_mask = 1'b0;
+    for (i = 0; i < NV; i = i + 1) begin
+      if ({25'd0, rb_index} == i) begin
+        read_addr_lo = read_addr_lo | table_addr_lo_q[i];
+        read_addr_hi = read_addr_hi | table_addr_hi_q[i];
+        read_data = read_data | table_data_q[i];
+        read_mask = read_mask | table_mask_q[i];
+      end
+    end
+    read_msgs = 32'd0;
+    read_pba  = 2'd0;
+    for (i = 0; i < NF; i = i + 1) begin
+      if ({26'd0, rb_func} == i) begin
+        read_msgs = read_msgs | msgs_q[i];
+        read_pba  = read_pba | pending_q[2*i+:2];
+      end
+    end
+  end
+
+  // TABLE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < NV; i = i + 1) begin
+        table_addr_lo_q[i] <= 32'd0;
+        table_addr_hi_q[i] <= 32'd0;
+        table_data_q[i]    <= 32'd0;
+      end
+      table_mask_q <= {NV{1'b1}};
+    end else begin
+      for (i = 0; i < NV; i = i + 1) begin
+        if (flr_vec[i]) begin
+          table_addr_lo_q[i] <= 32'd0;
+          table_addr_hi_q[i] <= 32'd0;
+          table_data_q[i]    <= 32'd0;
+          table_mask_q[i]    <= 1'b1;
+        end else if (table_write && ({25'd0, rb_index} == i)) begin
+          case (rb_field)
+            2'd0: table_addr_lo_q[i] <= merge(table_addr_lo_q[i], rb_wdata, rb_be) & ~32'd3;
+            2'd1: table_addr_hi_q[i] <= merge(table_addr_hi_q[i], rb_wdata, rb_be);
+            2'd2: table_data_q[i] <= merge(table_data_q[i], rb_wdata, rb_be);
+            default: begin
+              if (rb_be[0]) begin
+                table_mask_q[i] <= rb_wdata[CM_MSIX_CTRL_MASK];
+              end
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // READ DATA
+  reg [31:0] rdata;
+
+  always @(*) begin
+    rdata = 32'd0;
+    if (hit_msgs) begin
+      rdata = read_msgs;
+    end
+    if (hit_table) begin
+      case (rb_field)
+        2'd0: rdata = read_addr_lo;
+        2'd1: rdata = read_addr_hi;
+        2'd2: rdata = read_data;
+        default: rdata = {31'd0, read_mask};
+      endcase
+    end
+    if (hit_pba && !rb_addr[2]) begin
+      rdata = {30'd0, read_pba};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msix_rb_hit   <= 1'b0;
+      msix_rb_rdata <= 32'd0;
+    end else begin
+      msix_rb_hit   <= rb_valid && hit;
+      msix_rb_rdata <= (rb_valid && hit && !rb_write) ? rdata : 32'd0;
+    end
+  end
+
+endmodule
