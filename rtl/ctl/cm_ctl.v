@@ -28,6 +28,7 @@ module cm_ctl (
     output wire [ 32:0] ctl_flr_busy,
     input  wire [ 32:0] hrt_flr_done,
     input  wire [ 32:0] pool_flr_done,
+    input  wire [ 32:0] dma_flr_done,
     input  wire [ 32:0] txa_ctl_pending,
 
     // REPORTS
@@ -41,6 +42,9 @@ module cm_ctl (
     input wire         pool_ctl_ded_valid,
     input wire [  5:0] pool_ctl_ded_func,
     input wire         cnd_ctl_kat_fail,
+
+    // MSI-X EVENT
+    output reg ctl_msix_err,
 
     // REGISTER BUS
     input  wire        rb_valid,
@@ -85,6 +89,7 @@ module cm_ctl (
       .num_vfs        (num_vfs),
       .hrt_flr_done   (hrt_flr_done),
       .pool_flr_done  (pool_flr_done),
+      .dma_flr_done   (dma_flr_done),
       .txa_ctl_pending(txa_ctl_pending),
       .ctl_flr_busy   (ctl_flr_busy),
       .ctl_func_ok    (ctl_func_ok),
@@ -92,6 +97,8 @@ module cm_ctl (
   );
 
   // ERROR QUEUE
+  wire errq_spill;
+
   cm_ctl_errq u_errq (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -111,8 +118,18 @@ module cm_ctl (
       .err_type          (err_type),
       .err_hdr_valid     (err_hdr_valid),
       .err_overflow      (err_overflow),
-      .err_hdr           (err_hdr)
+      .err_hdr           (err_hdr),
+      .errq_spill        (errq_spill)
   );
+
+  // PF ERROR VECTOR
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_msix_err <= 1'b0;
+    end else begin
+      ctl_msix_err <= errq_spill || cnd_ctl_kat_fail;
+    end
+  end
 
   // ERROR COUNTERS
   reg [31:0] ctl_sent_q;

@@ -22,7 +22,8 @@ module cm_ctl_errq (
     output wire [  2:0] err_type,
     output wire         err_hdr_valid,
     output wire         err_overflow,
-    output wire [127:0] err_hdr
+    output wire [127:0] err_hdr,
+    output reg          errq_spill      // an error went to the pending bits
 );
 
   // Shared tables define more than one unit uses.
@@ -143,7 +144,9 @@ module cm_ctl_errq (
       errq_head_q  <= {PTR_W{1'b0}};
       errq_count_q <= {CNT_W{1'b0}};
       errq_pend_q  <= {NPEND{1'b0}};
+      errq_spill   <= 1'b0;
     end else begin
+      errq_spill   <= pend_set != {NPEND{1'b0}};
       errq_head_q  <= errq_head_q + {{(PTR_W - 1) {1'b0}}, errq_pop};
       errq_count_q <= errq_count_q + take_count - {{(CNT_W - 1) {1'b0}}, errq_pop};
       errq_pend_q  <= (errq_pend_q & ~pend_clear) | pend_set;
