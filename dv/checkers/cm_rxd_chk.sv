@@ -7,6 +7,7 @@ module cm_rxd_chk (
     input logic         rxd_run,
     input logic         rx_sop,
     input logic         rx_eop,
+    input logic [  2:0] rx_fmt,
     input logic         rx_np_ok,
     input logic         rxd_txa_valid,
     input logic         txa_rxd_ready,
@@ -19,8 +20,9 @@ module cm_rxd_chk (
     input logic         rxd_atc_valid,
     input logic         atc_rxd_ready,
     input logic [127:0] rxd_atc_data,
+    input logic         atcq_push,
     input logic         rb_valid,
-    input logic [  4:0] rb_hits
+    input logic [  7:0] rb_hits
 );
 
   // RX STALL BOUND
@@ -48,6 +50,26 @@ module cm_rxd_chk (
   a_rx_sop :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_ready |-> (rx_sop == !in_tlp))
   else $error("RX beat framing broken");
+
+  // PREFIXED TLPS
+  // Beats of a prefixed TLP, followed from the port signals alone. A lone
+  // prefix beat with rx_eop is a malformed header and does not count.
+  logic pfx_tlp;
+  logic pfx_beat;
+
+  assign pfx_beat = rx_sop ? (rx_fmt == 3'b100) && !rx_eop : pfx_tlp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pfx_tlp <= 1'b0;
+    end else if (rx_valid && rx_ready) begin
+      pfx_tlp <= pfx_beat && !rx_eop;
+    end
+  end
+
+  a_pfx_no_atc :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_ready && pfx_beat |-> !atcq_push)
+  else $error("prefixed TLP written to the translation queue");
 
   // HANDSHAKES
   a_txa_hold :
@@ -95,6 +117,7 @@ bind cm_rxd cm_rxd_chk u_cm_rxd_chk (
     .rxd_run      (rxd_run),
     .rx_sop       (rx_sop),
     .rx_eop       (rx_eop),
+    .rx_fmt       (rx_data[31:29]),
     .rx_np_ok     (rx_np_ok),
     .rxd_txa_valid(rxd_txa_valid),
     .txa_rxd_ready(txa_rxd_ready),
@@ -107,8 +130,10 @@ bind cm_rxd cm_rxd_chk u_cm_rxd_chk (
     .rxd_atc_valid(rxd_atc_valid),
     .atc_rxd_ready(atc_rxd_ready),
     .rxd_atc_data (rxd_atc_data),
+    .atcq_push    (atcq_push),
     .rb_valid     (rb_valid),
-    .rb_hits      ({hrt_rb_hit, pool_rb_hit, cnd_rb_hit, sfe_rb_hit, ctl_rb_hit})
+    .rb_hits      ({atc_rb_hit, msix_rb_hit, dma_rb_hit, hrt_rb_hit,
+                    pool_rb_hit, cnd_rb_hit, sfe_rb_hit, ctl_rb_hit})
 );
 
 // Non-posted accounting: nothing beyond the queue capacity is ever accepted.

@@ -29,6 +29,12 @@ module cm_rxd (
     input  wire [31:0] pool_rb_rdata,
     input  wire        hrt_rb_hit,
     input  wire [31:0] hrt_rb_rdata,
+    input  wire        dma_rb_hit,
+    input  wire [31:0] dma_rb_rdata,
+    input  wire        msix_rb_hit,
+    input  wire [31:0] msix_rb_rdata,
+    input  wire        atc_rb_hit,
+    input  wire [31:0] atc_rb_rdata,
 
     // HELD-READ TRACKER
     output wire        rxd_hrt_valid,
@@ -83,6 +89,7 @@ module cm_rxd (
   wire         rec_beats_ok;
   wire         rec_func_ok;
   wire         rec_atc_long;
+  wire         rec_prefixed;
   wire [ 11:0] rec_time;
 
   wire         rxd_run;
@@ -114,6 +121,7 @@ module cm_rxd (
       .rec_beats_ok_q(rec_beats_ok),
       .rec_func_ok_q (rec_func_ok),
       .rec_atc_long_q(rec_atc_long),
+      .rec_prefixed_q(rec_prefixed),
       .rec_time_q    (rec_time)
   );
 
@@ -164,6 +172,7 @@ module cm_rxd (
       .rec_beats_ok (rec_beats_ok),
       .rec_func_ok  (rec_func_ok),
       .rec_atc_long (rec_atc_long),
+      .rec_prefixed (rec_prefixed),
       .plan_np      (plan_np),
       .plan_err     (plan_err),
       .plan_err_type(plan_err_type),
@@ -218,8 +227,26 @@ module cm_rxd (
       .rb_addr(rb_addr),
       .rb_wdata(rb_wdata),
       .rb_be(rb_be),
-      .rb_hit_in({hrt_rb_hit, pool_rb_hit, cnd_rb_hit, sfe_rb_hit, ctl_rb_hit}),
-      .rb_rdata_in({hrt_rb_rdata, pool_rb_rdata, cnd_rb_rdata, sfe_rb_rdata, ctl_rb_rdata}),
+      .rb_hit_in({
+        atc_rb_hit,
+        msix_rb_hit,
+        dma_rb_hit,
+        hrt_rb_hit,
+        pool_rb_hit,
+        cnd_rb_hit,
+        sfe_rb_hit,
+        ctl_rb_hit
+      }),
+      .rb_rdata_in({
+        atc_rb_rdata,
+        msix_rb_rdata,
+        dma_rb_rdata,
+        hrt_rb_rdata,
+        pool_rb_rdata,
+        cnd_rb_rdata,
+        sfe_rb_rdata,
+        ctl_rb_rdata
+      }),
       .rxd_ctl_err_valid(rxd_ctl_err_valid),
       .rxd_ctl_err_func(rxd_ctl_err_func),
       .rxd_ctl_err_type(rxd_ctl_err_type),

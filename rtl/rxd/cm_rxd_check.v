@@ -6,6 +6,7 @@ module cm_rxd_check (
     input wire         rec_beats_ok,
     input wire         rec_func_ok,
     input wire         rec_atc_long,
+    input wire         rec_prefixed,
 
     // PLAN
     output wire        plan_np,        // a completion is owed
@@ -116,20 +117,20 @@ module cm_rxd_check (
   wire unsupported = !(mem || cpl || inv);
   wire func_bad = (mem || inv) && !rec_func_ok;
   wire rule_bad = mem && !rule_ok;
-  wire unmapped = mem && in_msix;
 
   wire [2:0] err_type = malformed ? CM_ERR_MALFORMED
+      : rec_prefixed ? CM_ERR_UR
       : poisoned ? CM_ERR_POISONED
       : (unsupported || func_bad || !rule_bad) ? CM_ERR_UR
       : CM_ERR_CA;
 
-  wire early_err = malformed || poisoned || unsupported || func_bad;
-  wire any_err = early_err || rule_bad || unmapped;
+  wire early_err = malformed || rec_prefixed || poisoned || unsupported || func_bad;
+  wire any_err = early_err || rule_bad;
 
   assign plan_err      = any_err;
   assign plan_err_type = err_type;
   assign plan_status   = (any_err && (err_type == CM_ERR_CA)) ? CM_CPL_CA : CM_CPL_UR;
-  assign plan_bus      = !any_err && mem && in_regs;
+  assign plan_bus      = !any_err && mem && (in_regs || in_msix);
   assign plan_write    = mem_wr;
   assign plan_two      = len == 11'd2;
   assign plan_hrt      = !any_err && mem_rd && in_window;

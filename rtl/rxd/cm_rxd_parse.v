@@ -36,6 +36,7 @@ module cm_rxd_parse (
     output reg          rec_beats_ok_q,
     output reg          rec_func_ok_q,
     output reg          rec_atc_long_q,
+    output reg          rec_prefixed_q,
     output reg  [ 11:0] rec_time_q
 );
 
@@ -46,7 +47,7 @@ module cm_rxd_parse (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CNT_W = 9;
-  localparam ATC_MAX_BEATS = 9'd8;  // 32 DW of payload
+  localparam ATC_MAX_DW = 10'd32;
 
   // RUN FLAG
   // RX opens once function control has built the requester-ID table after
@@ -84,7 +85,7 @@ module cm_rxd_parse (
 
   assign rx_ready = rxd_run_q && !rec_stall && !atcq_full;
 
-  // HEADER DECODE AT SOP
+  // HEADER DECODE
   wire [2:0] now_fmt = rx_data[CM_H_FMT_HI:CM_H_FMT_LO];
   wire [4:0] now_type = rx_data[CM_H_TYPE_HI:CM_H_TYPE_LO];
   wire [9:0] now_len = rx_data[CM_H_LEN_HI:CM_H_LEN_LO];
@@ -110,8 +111,30 @@ module cm_rxd_parse (
   wire [CNT_W-1:0] now_len_beats = {1'b0, now_len[9:2]} + {8'b0, |now_len[1:0]};
   wire [CNT_W-1:0] now_beats = !now_data ? {CNT_W{1'b0}}
       : (now_len == 10'd0) ? 9'd256 : now_len_beats;
+  wire now_atc_long = now_data && ((now_len == 10'd0) || (now_len > ATC_MAX_DW));
 
-  assign rxd_np_start = beat_sop && now_np;
+  // PREFIX BEAT
+  // A prefix beat opens the TLP and its header follows in the next beat. A
+  // lone prefix beat (rx_eop set) is taken as a header, so it ends malformed.
+  reg pfx_next_q;  // header beat next
+  reg prefixed_q;
+  wire now_pfx = (now_fmt == CM_FMT_PREFIX) && !rx_eop;
+  wire now_head = rx_sop ? !now_pfx : pfx_next_q;
+  wire now_prefixed = rx_sop ? now_pfx : (pfx_next_q || prefixed_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pfx_next_q <= 1'b0;
+      prefixed_q <= 1'b0;
+    end else if (beat) begin
+      pfx_next_q <= rx_sop && now_pfx;
+      prefixed_q <= now_prefixed;
+    end
+  end
+
+  // now_np is never set on a prefix beat, so the count skips the prefix decode
+  // and its wide fan-out, which sit on the rx_np_ok path.
+  assign rxd_np_start = beat && now_np && (rx_sop || pfx_next_q);
 
   // TLP STATE
   reg  [        127:0] hdr_q;
@@ -125,24 +148,32 @@ module cm_rxd_parse (
 
   wire [    CNT_W-1:0] count_next = (count_q == {CNT_W{1'b1}}) ? count_q : count_q + 1'b1;
 
+  // The function is kept from the first beat, which keeps the prefix decode
+  // off the function check path.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_q <= 6'b0;
+    end else if (beat_sop) begin
+      func_q <= rx_func;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_q      <= 128'b0;
-      func_q     <= 6'b0;
       time_q     <= {CM_TIME_W{1'b0}};
       data_q     <= 64'b0;
       beats_q    <= {CNT_W{1'b0}};
       count_q    <= {CNT_W{1'b0}};
       atc_q      <= 1'b0;
       atc_long_q <= 1'b0;
-    end else if (beat_sop) begin
+    end else if (beat && now_head) begin
       hdr_q      <= rx_data;
-      func_q     <= rx_func;
       time_q     <= rxd_time_q;
       beats_q    <= now_beats;
       count_q    <= {CNT_W{1'b0}};
       atc_q      <= now_atc;
-      atc_long_q <= now_beats > ATC_MAX_BEATS;
+      atc_long_q <= now_atc_long;
     end else if (beat) begin
       count_q <= count_next;
       if (count_q == {CNT_W{1'b0}}) begin
@@ -152,14 +183,12 @@ module cm_rxd_parse (
   end
 
   // END OF TLP
-  wire [127:0] end_hdr = rx_sop ? rx_data : hdr_q;
+  wire [127:0] end_hdr = now_head ? rx_data : hdr_q;
   wire [5:0] end_func = rx_sop ? rx_func : func_q;
-  wire end_beats_ok = rx_sop ? (now_beats == {CNT_W{1'b0}}) : (count_next == beats_q);
+  wire end_beats_ok = now_head ? (now_beats == {CNT_W{1'b0}}) : (count_next == beats_q);
   wire end_func_ok = (end_func < CM_NFUNC) && ctl_func_ok[end_func];
-  wire end_atc = rx_sop ? now_atc : atc_q;
-  wire end_atc_long = rx_sop ? (now_beats > ATC_MAX_BEATS) : atc_long_q;
-  wire end_ep = end_hdr[CM_H_EP];
-  wire end_inv = end_hdr[CM_H_TYPE_HI:CM_H_TYPE_LO] == CM_TYPE_MSG_ID;
+  wire end_atc = now_head ? now_atc : atc_q;
+  wire end_atc_long = now_head ? now_atc_long : atc_long_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,16 +199,18 @@ module cm_rxd_parse (
       rec_beats_ok_q <= 1'b0;
       rec_func_ok_q  <= 1'b0;
       rec_atc_long_q <= 1'b0;
+      rec_prefixed_q <= 1'b0;
       rec_time_q     <= {CM_TIME_W{1'b0}};
     end else if (beat_eop) begin
       rec_valid_q    <= 1'b1;
       rec_hdr_q      <= end_hdr;
       rec_func_q     <= end_func;
-      rec_data_q     <= (!rx_sop && (count_q == {CNT_W{1'b0}})) ? rx_data[63:0] : data_q;
+      rec_data_q     <= (!now_head && (count_q == {CNT_W{1'b0}})) ? rx_data[63:0] : data_q;
       rec_beats_ok_q <= end_beats_ok;
       rec_func_ok_q  <= end_func_ok;
       rec_atc_long_q <= end_atc && end_atc_long;
-      rec_time_q     <= rx_sop ? rxd_time_q : time_q;
+      rec_prefixed_q <= now_prefixed;
+      rec_time_q     <= now_head ? rxd_time_q : time_q;
     end else if (rec_take) begin
       rec_valid_q <= 1'b0;
     end
@@ -187,10 +218,16 @@ module cm_rxd_parse (
 
   // TRANSLATION QUEUE
   // Beats are written as they arrive and the TLP is committed or rewound on its
-  // last beat, so the cache never sees a TLP that is dropped here.
-  wire in_atc = rx_sop ? now_atc : atc_q;
-  wire atc_fits = rx_sop ? (now_beats <= ATC_MAX_BEATS) : !atc_long_q;
-  wire atc_ok = end_beats_ok && !end_ep && (!end_inv || end_func_ok);
+  // last beat, so the cache never sees a TLP that is dropped here. Prefixed
+  // TLPs never enter. A TLP that can enter has its header on the rx_sop beat,
+  // so rx_sop alone selects here and the prefix decode stays off the pointers.
+  wire [31:0] atc_dw0 = rx_sop ? rx_data[31:0] : hdr_q[31:0];
+  wire in_atc = rx_sop ? now_atc : (atc_q && !prefixed_q && !pfx_next_q);
+  wire atc_fits = rx_sop ? !now_atc_long : !atc_long_q;
+  wire atc_beats_ok = rx_sop ? (now_beats == {CNT_W{1'b0}}) : (count_next == beats_q);
+  wire atc_ep = atc_dw0[CM_H_EP];
+  wire atc_inv = atc_dw0[CM_H_TYPE_HI:CM_H_TYPE_LO] == CM_TYPE_MSG_ID;
+  wire atc_ok = atc_beats_ok && !atc_ep && (!atc_inv || end_func_ok);
 
   assign atcq_push      = beat && in_atc && atc_fits;
   assign atcq_push_data = {rx_sop, rx_eop, end_func, rx_data};

@@ -29,8 +29,8 @@ module cm_rxd_rb (
     output wire [ 15:0] rb_addr,
     output wire [ 31:0] rb_wdata,
     output wire [  3:0] rb_be,
-    input  wire [  4:0] rb_hit_in,
-    input  wire [159:0] rb_rdata_in,
+    input  wire [  7:0] rb_hit_in,
+    input  wire [255:0] rb_rdata_in,
 
     // ERROR REPORT
     output reg         rxd_ctl_err_valid,
@@ -53,7 +53,7 @@ module cm_rxd_rb (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam INFO_W = 62;
-  localparam UNITS = 5;
+  localparam UNITS = 8;
 
   // STAGE 2: ISSUE
   reg               s2_valid;

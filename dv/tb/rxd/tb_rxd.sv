@@ -47,6 +47,8 @@ module tb_rxd;
   logic [ 31:0] pool_rb_rdata;
   logic         hrt_rb_hit;
   logic [ 31:0] hrt_rb_rdata;
+  logic         idle_rb_hit = 1'b0;  // dma, msix and atc
+  logic [ 31:0] idle_rb_rdata = '0;
 
   logic         rxd_hrt_valid;
   logic         hrt_rxd_ready;
@@ -103,6 +105,7 @@ module tb_rxd;
   logic         pool_ctl_ded_valid;
   logic [  5:0] pool_ctl_ded_func;
   logic         cnd_ctl_kat_fail;
+  logic         ctl_msix_err;
 
   // DUT
   cm_rxd u_rxd (
@@ -131,6 +134,12 @@ module tb_rxd;
       .pool_rb_rdata    (pool_rb_rdata),
       .hrt_rb_hit       (hrt_rb_hit),
       .hrt_rb_rdata     (hrt_rb_rdata),
+      .dma_rb_hit       (idle_rb_hit),
+      .dma_rb_rdata     (idle_rb_rdata),
+      .msix_rb_hit      (idle_rb_hit),
+      .msix_rb_rdata    (idle_rb_rdata),
+      .atc_rb_hit       (idle_rb_hit),
+      .atc_rb_rdata     (idle_rb_rdata),
       .rxd_hrt_valid    (rxd_hrt_valid),
       .hrt_rxd_ready    (hrt_rxd_ready),
       .rxd_hrt_func     (rxd_hrt_func),
@@ -185,6 +194,7 @@ module tb_rxd;
       .ctl_flr_busy      (ctl_flr_busy),
       .hrt_flr_done      (hrt_flr_done),
       .pool_flr_done     (pool_flr_done),
+      .dma_flr_done      ({33{1'b1}}),
       .txa_ctl_pending   (txa_ctl_pending),
       .rxd_ctl_err_valid (rxd_ctl_err_valid),
       .rxd_ctl_err_func  (rxd_ctl_err_func),
@@ -196,6 +206,7 @@ module tb_rxd;
       .pool_ctl_ded_valid(pool_ctl_ded_valid),
       .pool_ctl_ded_func (pool_ctl_ded_func),
       .cnd_ctl_kat_fail  (cnd_ctl_kat_fail),
+      .ctl_msix_err      (ctl_msix_err),
       .rb_valid          (rb_valid),
       .rb_write          (rb_write),
       .rb_wdata          (rb_wdata),
@@ -212,6 +223,7 @@ module tb_rxd;
   logic [31:0] pool_cfg   [NFUNC];
   logic [31:0] hrt_cfg    [NFUNC];
   int          bus_writes;
+  int          bus_accesses;
 
   function automatic logic [31:0] merge_be(logic [31:0] old, logic [31:0] val, logic [3:0] be);
     for (int b = 0; b < 4; b++) begin
@@ -282,6 +294,7 @@ module tb_rxd;
 
   always @(posedge clk) begin
     if (rst_n && rb_valid && rb_write) bus_writes <= bus_writes + 1;
+    if (rst_n && rb_valid) bus_accesses <= bus_accesses + 1;
   end
 
   // FLR PARTNERS
@@ -424,6 +437,15 @@ module tb_rxd;
     return {dw3, dw2, dw1, dw0};
   endfunction
 
+  // End-End prefixes: PASID, extended TPH, then two vendor prefixes
+  function automatic logic [127:0] mk_prefixes(int n);
+    logic [31:0] kinds[4] = '{32'h9100_2345, 32'h9000_0011, 32'h9E00_00A5, 32'h9F12_3456};
+    logic [127:0] beat_data;
+    beat_data = '0;
+    for (int i = 0; i < n && i < 4; i++) beat_data[32*i+:32] = kinds[i];
+    return beat_data;
+  endfunction
+
   // RX DRIVER
   // Beats change at the falling edge. rx_ready comes from flops only, so its
   // value there is the one the next rising edge samples.
@@ -435,26 +457,28 @@ module tb_rxd;
     time_seen  = rxd_time;
   end
 
-  // Sends a header and data_beats beats of the payload queue; records the
-  // rxd_time of the header handshake as the reference arrival stamp.
-  task automatic send(logic [127:0] hdr, int data_beats, logic [5:0] func);
-    for (int b = 0; b <= data_beats; b++) begin
+  // Sends a header and data_beats beats of the payload queue, behind a prefix
+  // beat when prefixes is not zero; records the rxd_time of the header
+  // handshake as the reference arrival stamp.
+  task automatic send(logic [127:0] hdr, int data_beats, logic [5:0] func, int prefixes = 0);
+    int lead = (prefixes != 0) ? 1 : 0;
+    for (int b = 0; b <= lead + data_beats; b++) begin
       logic [127:0] beat_data;
-      beat_data = hdr;
-      if (b != 0) begin
+      beat_data = (b < lead) ? mk_prefixes(prefixes) : hdr;
+      if (b > lead) begin
         for (int d = 0; d < 4; d++) begin
-          int idx = (b - 1) * 4 + d;
+          int idx = (b - lead - 1) * 4 + d;
           beat_data[32*d+:32] = (idx < payload.size()) ? payload[idx] : 32'h0;
         end
       end
       @(negedge clk);
       rx_valid = 1'b1;
       rx_sop   = (b == 0);
-      rx_eop   = (b == data_beats);
+      rx_eop   = (b == lead + data_beats);
       rx_func  = func;
       rx_data  = beat_data;
       do @(posedge clk); while (!ready_seen);
-      if (b == 0) last_arrival = time_seen;
+      if (b == lead) last_arrival = time_seen;
     end
     rx_valid <= 1'b0;
     rx_sop   <= 1'b0;
@@ -672,10 +696,10 @@ module tb_rxd;
     send(hdr, 0, 1);
     expect_case("MRd 3 DW with holes", 1, ST_UR, 1, E_MALF, hdr, 1);
 
-    // malformed: prefix, and malformed before poisoned
+    // malformed: a prefix beat with no header, and malformed before poisoned
     hdr = mk_raw(3'b100, 5'b10000, 0, 0, 0, 0);
     send(hdr, 0, 0);
-    expect_case("TLP prefix", 0, ST_UR, 1, E_MALF, hdr, 0);
+    expect_case("prefix beat alone", 0, ST_UR, 1, E_MALF, hdr, 0);
     hdr = mk_mem(0, 0, 64'h0FFC, 2, 4'hF, 4'hF, new_tag());
     hdr[14] = 1'b1;
     send(hdr, 0, 0);
@@ -822,6 +846,301 @@ module tb_rxd;
     settle();
     check(atc_q.size() == 0, "dropped translation TLPs never reach the cache");
     expect_case("invalidate with extra beat", 0, ST_UR, 1, E_MALF, hdr, 4);
+  endtask
+
+  // PREFIXED TLPS
+  // Every prefixed TLP is reported as an unsupported request with its header
+  // beat. A non-posted one gets one Cpl UR and anything else is dropped.
+  task automatic expect_prefixed(string name, logic [127:0] hdr, logic [5:0] func, bit np,
+                                 int bc = 4, int la = 0);
+    settle();
+    if (np && cpl_q.size() == 1)
+      check(cpl_q[0].desc[59:48] == bc && cpl_q[0].desc[47:41] == la && cpl_q[0].desc[64:60] == 0,
+            $sformatf("%s: bc %0d la %h len %0d, expected %0d %0h 0", name, cpl_q[0].desc[59:48],
+                      cpl_q[0].desc[47:41], cpl_q[0].desc[64:60], bc, la));
+    check(atc_q.size() == 0, $sformatf("%s: %0d beats reached the cache", name, atc_q.size()));
+    expect_case(name, np ? 1 : 0, ST_UR, 1, E_UR, hdr, func);
+  endtask
+
+  task automatic prefixed_read(string name, logic [5:0] func, bit four, logic [63:0] addr, int len,
+                               logic [3:0] fbe, logic [3:0] lbe, int prefixes);
+    logic [127:0] hdr;
+    int bc, la;
+    int accesses_before;
+    hdr = mk_mem(0, four, addr, len, fbe, lbe, new_tag());
+    ref_bc_la(addr, len, fbe, lbe, bc, la);
+    accesses_before = bus_accesses;
+    send(hdr, 0, func, prefixes);
+    expect_prefixed(name, hdr, func, 1, bc, la);
+    check(bus_accesses == accesses_before, $sformatf("%s: register bus accessed", name));
+  endtask
+
+  task automatic test_prefix();
+    logic [127:0] hdr;
+    int writes_before;
+    int bc, la;
+    logic [  2:0] status;
+    logic [ 63:0] data;
+    logic [ 63:0] pool_before;
+    logic [ 63:0] hrt_before;
+    logic [127:0] desc;
+
+    // reads answered with Cpl UR from the header beat
+    prefixed_read("prefixed register read, 1 prefix", 3, 0, 64'h0004, 1, 4'hF, 4'h0, 1);
+    prefixed_read("prefixed register read, 4 prefixes, 4-DW", 0, 1, 64'h0000_0002_0000_4704, 1,
+                  4'b0110, 4'h0, 4);
+    prefixed_read("prefixed 2-DW register read, 2 prefixes", 3, 0, 64'h0010, 2, 4'hF, 4'hF, 2);
+    prefixed_read("prefixed window read, 1 prefix, 4-DW", 3, 1, 64'h0000_0001_0000_1100, 16,
+                  4'hE, 4'h7, 1);
+    prefixed_read("prefixed window read, 4 prefixes", 7, 0, 64'h1ABC, 5, 4'hC, 4'h1, 4);
+    prefixed_read("prefixed window read of 1 DW, 3 prefixes", 0, 0, 64'h1004, 1, 4'h6, 4'h0, 3);
+    prefixed_read("prefixed read of a missing VF", 40, 0, 64'h0004, 1, 4'hF, 4'h0, 1);
+    hdr = mk_raw(3'b000, 5'b00100, 1, {16'h0101, 8'h31, 8'h0F}, 32'h0, 0);
+    send(hdr, 0, 2, 2);
+    expect_prefixed("prefixed CfgRd0", hdr, 2, 1);
+
+    // prefix checked before poisoned, after malformed
+    hdr = mk_mem(0, 0, 64'h4744, 1, 4'h8, 4'h0, new_tag());
+    hdr[14] = 1'b1;
+    ref_bc_la(64'h4744, 1, 4'h8, 4'h0, bc, la);
+    send(hdr, 0, 0, 1);
+    expect_prefixed("prefixed poisoned MRd", hdr, 0, 1, bc, la);
+    hdr = mk_mem(0, 0, 64'h0FFC, 2, 4'hF, 4'hF, new_tag());
+    send(hdr, 0, 0, 2);
+    expect_case("prefixed MRd across 4 KiB", 1, ST_UR, 1, E_MALF, hdr, 0);
+    payload = '{32'h1, 32'h2, 32'h3, 32'h4, 32'h5};
+    hdr = mk_mem(1, 0, 64'h4700, 5, 4'hF, 4'hF, 0);
+    send(hdr, 1, 0, 1);
+    expect_case("prefixed MWr short of data", 0, ST_UR, 1, E_MALF, hdr, 0);
+
+    // writes dropped with no side effect
+    reg_read(0, 16'h4704, 1, 4'hF, 4'h0, status, pool_before, desc);
+    reg_read(0, 16'h4808, 2, 4'hF, 4'hF, status, hrt_before, desc);
+    writes_before = bus_writes;
+    payload = '{32'h7777_0001};
+    hdr = mk_mem(1, 0, 64'h4704, 1, 4'hF, 4'h0, 0);
+    send(hdr, 1, 0, 1);
+    expect_prefixed("prefixed MWr", hdr, 0, 0);
+    payload = '{32'h7777_0002, 32'h7777_0003};
+    hdr = mk_mem(1, 1, 64'h0000_0003_0000_4808, 2, 4'hF, 4'hF, 0);
+    send(hdr, 1, 0, 4);
+    expect_prefixed("prefixed 2-DW MWr, 4-DW header", hdr, 0, 0);
+    check(bus_writes == writes_before, "prefixed writes reached the register bus");
+    read_expect(0, 16'h4704, 1, pool_before, "POOL_CFG 1 untouched by a prefixed write");
+    read_expect(0, 16'h4808, 2, hrt_before, "HRT_CFG 2 and 3 untouched by a prefixed write");
+
+    // translation TLPs dropped before the cache
+    payload = '{32'hA1, 32'hA2};
+    hdr = mk_raw(3'b010, 5'b01010, 2, {16'h0000, 4'h0, 12'h8}, {16'hBEEF, 8'h05, 8'h00}, 0);
+    send(hdr, 1, 4, 1);
+    expect_prefixed("prefixed CplD", hdr, 4, 0);
+    hdr = mk_raw(3'b000, 5'b01010, 0, {16'h0000, 16'h2004}, {16'hBEEF, 8'h06, 8'h00}, 0);
+    send(hdr, 0, 4, 3);
+    expect_prefixed("prefixed Cpl", hdr, 4, 0);
+    hdr = mk_raw(3'b011, 5'b10010, 2, {16'h0100, 8'h00, 8'h01}, {16'h0004, 16'h0}, 32'h0);
+    send(hdr, 1, 4, 2);
+    expect_prefixed("prefixed invalidate", hdr, 4, 0);
+
+    // 32 DW is the longest translation completion, also behind a prefix
+    payload.delete();
+    for (int i = 0; i < 33; i++) payload.push_back(32'(i));
+    hdr = mk_raw(3'b010, 5'b01010, 32, {16'h0000, 4'h0, 12'd128}, {16'hBEEF, 8'h09, 8'h00}, 0);
+    send(hdr, 8, 4);
+    settle();
+    check(atc_q.size() == 9, $sformatf("32-DW CplD: %0d beats reached the cache", atc_q.size()));
+    expect_case("32-DW CplD", 0, ST_UR, 0, E_UR, hdr, 4);
+    hdr = mk_raw(3'b010, 5'b01010, 33, {16'h0000, 4'h0, 12'd132}, {16'hBEEF, 8'h0A, 8'h00}, 0);
+    send(hdr, 9, 4);
+    settle();
+    check(atc_q.size() == 0, "33-DW CplD reached the cache");
+    expect_case("33-DW CplD", 0, ST_UR, 1, E_MALF, hdr, 4);
+    send(hdr, 9, 4, 1);
+    settle();
+    check(atc_q.size() == 0, "prefixed 33-DW CplD reached the cache");
+    expect_case("prefixed 33-DW CplD", 0, ST_UR, 1, E_MALF, hdr, 4);
+  endtask
+
+  // MIXED STREAM
+  // Prefixed TLPs back to back with normal ones while TX, the tracker and the
+  // cache stall at random. The answer of each TLP is queued as it is sent.
+  typedef struct {
+    logic [2:0]  status;
+    logic [15:0] rid;
+    logic [9:0]  tag;
+    logic [5:0]  func;
+    int          len;
+    int          bc;
+    int          la;
+    logic [31:0] data;
+  } cpl_exp_t;
+
+  cpl_exp_t     exp_cpl    [$];
+  err_t         exp_err    [$];
+  hrt_t         exp_hrt    [$];
+  logic [127:0] exp_atc    [$];
+  bit           stall_on;
+
+  task automatic stall_loop();
+    int atc_low;
+    atc_low = 0;
+    while (stall_on) begin
+      @(posedge clk);
+      txa_rxd_ready <= $urandom_range(99) < 50;
+      hrt_rxd_ready <= $urandom_range(99) < 60;
+      // The cache may hold rx_ready low through its queue, so its stalls stay
+      // short to keep the 8-cycle RX bound.
+      atc_low = (atc_low < 2 && $urandom_range(99) < 40) ? atc_low + 1 : 0;
+      atc_rxd_ready <= atc_low == 0;
+    end
+    txa_rxd_ready <= 1'b1;
+    hrt_rxd_ready <= 1'b1;
+    atc_rxd_ready <= 1'b1;
+  endtask
+
+  function automatic void expect_err(logic [2:0] etype, logic [5:0] func, logic [127:0] hdr);
+    exp_err.push_back('{func, etype, 1'b1, 1'b0, hdr});
+  endfunction
+
+  function automatic void expect_cpl(logic [127:0] hdr, logic [5:0] func, logic [2:0] status,
+                                     int len, logic [31:0] data);
+    logic [63:0] addr;
+    int bc, la;
+    addr = hdr[29] ? {hdr[95:64], hdr[127:96]} : {32'h0, hdr[95:64]};
+    ref_bc_la(addr, hdr[9:0], hdr[35:32], hdr[39:36], bc, la);
+    exp_cpl.push_back('{status, hdr[63:48], {hdr[23], hdr[19], hdr[47:40]}, func, len, bc, la,
+                        data});
+  endfunction
+
+  task automatic stream_item(int kind, bit prefixed, inout int writes);
+    logic [127:0] hdr;
+    logic [  5:0] func;
+    int           prefixes;
+    int           len;
+    logic [ 63:0] addr;
+    func     = 6'($urandom_range(8, 1));
+    prefixes = prefixed ? $urandom_range(4, 1) : 0;
+    case (kind)
+      0, 1: begin
+        // register read or an unmapped one
+        addr = (kind == 0) ? 64'h0004 : 64'h0040;
+        hdr  = mk_mem(0, $urandom_range(1), addr, 1, 4'hF, 4'h0, new_tag());
+        if (prefixed) begin
+          expect_cpl(hdr, func, ST_UR, 0, 0);
+          expect_err(E_UR, func, hdr);
+        end else if (kind == 0) begin
+          expect_cpl(hdr, func, ST_SC, 1, 32'h100 + func);
+        end else begin
+          expect_cpl(hdr, func, ST_UR, 0, 0);
+          expect_err(E_UR, func, hdr);
+        end
+      end
+      2: begin
+        // window read
+        len  = $urandom_range(16, 2);
+        addr = 64'h1000 + 64'($urandom_range(255)) * 4;
+        if (addr[11:0] + len * 4 > 4096) addr = 64'h1000;
+        hdr = mk_mem(0, $urandom_range(1), addr, len, 4'hF, 4'hF, new_tag());
+        if (prefixed) begin
+          expect_cpl(hdr, func, ST_UR, 0, 0);
+          expect_err(E_UR, func, hdr);
+        end else begin
+          int bc, la;
+          ref_bc_la(addr, len, 4'hF, 4'hF, bc, la);
+          exp_hrt.push_back('{func, 16'hBEEF, {hdr[23], hdr[19], hdr[47:40]}, 5'(len), 7'(la),
+                              12'(bc), 12'h0});
+        end
+      end
+      3: begin
+        // register write
+        func = 0;
+        payload = '{$urandom()};
+        hdr = mk_mem(1, 0, 64'h4780, 1, 4'hF, 4'h0, 0);
+        if (prefixed) expect_err(E_UR, func, hdr);
+        else writes++;
+      end
+      default: begin
+        // translation completion or invalidate request
+        payload = '{$urandom(), $urandom()};
+        if ($urandom_range(1))
+          hdr = mk_raw(3'b010, 5'b01010, 2, {16'h0000, 4'h0, 12'h8}, {16'hBEEF, 8'h05, 8'h00}, 0);
+        else hdr = mk_raw(3'b011, 5'b10010, 2, {16'h0100, 8'h00, 8'h01}, {16'h0004, 16'h0}, 0);
+        if (prefixed) expect_err(E_UR, func, hdr);
+        else begin
+          exp_atc.push_back(hdr);
+          exp_atc.push_back({64'h0, payload[1], payload[0]});
+        end
+      end
+    endcase
+    if (kind <= 2) begin
+      while (!rx_np_ok) @(negedge clk);
+    end
+    send(hdr, hdr[30] ? 1 : 0, func, prefixes);
+  endtask
+
+  task automatic test_prefix_stream(int rounds, int items);
+    int writes;
+    int writes_before;
+    int prefixed_sent;
+    for (int round = 0; round < rounds; round++) begin
+      exp_cpl.delete();
+      exp_err.delete();
+      exp_hrt.delete();
+      exp_atc.delete();
+      writes = 0;
+      writes_before = bus_writes;
+      stall_on = 1;
+      fork
+        stall_loop();
+      join_none
+      for (int i = 0; i < items; i++) begin
+        bit prefixed = $urandom_range(99) < 40;
+        prefixed_sent += prefixed;
+        stream_item($urandom_range(4), prefixed, writes);
+      end
+      stall_on = 0;
+      settle(100);
+
+      check(cpl_q.size() == exp_cpl.size(), $sformatf(
+            "stream %0d: %0d completions, expected %0d", round, cpl_q.size(), exp_cpl.size()));
+      for (int i = 0; i < cpl_q.size() && i < exp_cpl.size(); i++) begin
+        cpl_exp_t x;
+        logic [127:0] d;
+        x = exp_cpl[i];
+        d = cpl_q[i].desc;
+        check(d[40:38] == x.status && d[21:6] == x.rid && d[31:22] == x.tag && d[5:0] == x.func
+                && d[64:60] == x.len && d[59:48] == x.bc && d[47:41] == x.la
+                && (x.len == 0 || cpl_q[i].payload[31:0] == x.data),
+              $sformatf("stream %0d completion %0d: desc %h payload %h, expected tag %0d status %b",
+                        round, i, d, cpl_q[i].payload, x.tag, x.status));
+      end
+      check(err_q.size() == exp_err.size(), $sformatf(
+            "stream %0d: %0d error records, expected %0d", round, err_q.size(), exp_err.size()));
+      for (int i = 0; i < err_q.size() && i < exp_err.size(); i++) begin
+        check(err_q[i].etype == exp_err[i].etype && err_q[i].func == exp_err[i].func
+                && err_q[i].hdr_valid && !err_q[i].overflow && err_q[i].hdr == exp_err[i].hdr,
+              $sformatf("stream %0d error record %0d", round, i));
+      end
+      check(hrt_q.size() == exp_hrt.size(), $sformatf(
+            "stream %0d: %0d tracker requests, expected %0d", round, hrt_q.size(), exp_hrt.size()));
+      for (int i = 0; i < hrt_q.size() && i < exp_hrt.size(); i++) begin
+        check(hrt_q[i].func == exp_hrt[i].func && hrt_q[i].tag == exp_hrt[i].tag
+                && hrt_q[i].len == exp_hrt[i].len && hrt_q[i].bc == exp_hrt[i].bc
+                && hrt_q[i].la == exp_hrt[i].la,
+              $sformatf("stream %0d tracker request %0d", round, i));
+      end
+      check(atc_q.size() == exp_atc.size(), $sformatf(
+            "stream %0d: %0d cache beats, expected %0d", round, atc_q.size(), exp_atc.size()));
+      for (int i = 0; i < atc_q.size() && i < exp_atc.size(); i++)
+        check(atc_q[i] == exp_atc[i], $sformatf("stream %0d cache beat %0d", round, i));
+      check(bus_writes - writes_before == writes, $sformatf(
+            "stream %0d: %0d register writes, expected %0d", round, bus_writes - writes_before,
+            writes));
+      cpl_q.delete();
+      err_q.delete();
+      hrt_q.delete();
+      atc_q.delete();
+    end
+    $display("%0t: %0d prefixed TLPs in %0d mixed streams", $time, prefixed_sent, rounds);
   endtask
 
   // rx_np_ok with a stalled TX sink and tracker: reads keep coming while it is
@@ -1112,6 +1431,7 @@ module tb_rxd;
     pool_ctl_ded_func  = '0;
     cnd_ctl_kat_fail   = 1'b0;
     bus_writes         = 0;
+    bus_accesses       = 0;
     tag_next           = 0;
     checks             = 0;
     errors             = 0;
@@ -1132,6 +1452,9 @@ module tb_rxd;
     test_window();
     $display("%0t: atc", $time);
     test_atc();
+    $display("%0t: prefix", $time);
+    test_prefix();
+    test_prefix_stream(4, 40);
     $display("%0t: np_ok", $time);
     test_np_ok();
     $display("%0t: flr", $time);
@@ -1143,7 +1466,7 @@ module tb_rxd;
 
     $display("tb_rxd: %0d checks, %0d errors (RIDs, registers, error table, window, translation,",
              checks, errors);
-    $display("tb_rxd: rx_np_ok, FLR, error queue, reset)");
+    $display("tb_rxd: prefixes, rx_np_ok, FLR, error queue, reset)");
     if (errors != 0) $fatal(1, "tb_rxd failed");
     $finish;
   end
