@@ -30,7 +30,16 @@ module cm_hrt_chk (
     input logic [ 31:0] entry_valid,
     input logic [ 31:0] entry_taken,
     input logic [ 31:0] entry_freed,
-    input logic [ 32:0] hrt_pool_wait
+    input logic [ 32:0] hrt_pool_wait,
+    input logic [ 32:0] hrt_pool_claim,
+
+    input logic         hrt_txa_exp_valid,
+    input logic         txa_hrt_exp_ready,
+    input logic         hrt_txa_exp_sop,
+    input logic         hrt_txa_exp_eop,
+    input logic [127:0] hrt_txa_exp_data,
+    input logic         exp_done_valid,
+    input logic         lane_event_q
 );
 
   localparam NF = 33;
@@ -163,6 +172,45 @@ module cm_hrt_chk (
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid)
   else $error("cm_hrt: completions ended in consecutive cycles");
 
+  a_exp_done_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_done_valid |=> !exp_done_valid)
+  else $error("cm_hrt: expired-lane completions ended in consecutive cycles");
+
+  // An expired-lane event held back a cycle is counted before the next one
+  a_event_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_event_q |-> !done_valid && !exp_done_valid)
+  else $error("cm_hrt: completion event lost");
+
+  // CLAIMS
+  // The pool refuses ring takes only while it sees a claim, so every take
+  // request of a read must be covered by one.
+  a_request_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hrt_pool_req_valid |-> hrt_pool_claim[hrt_pool_req_func])
+  else $error("cm_hrt: take request of function %0d without a claim", hrt_pool_req_func);
+
+  a_wait_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) (hrt_pool_wait & ~hrt_pool_claim) == '0)
+  else $error("cm_hrt: held read waiting without a claim");
+
+  // EXPIRED LANE
+  a_exp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hrt_txa_exp_valid && !txa_hrt_exp_ready |=> hrt_txa_exp_valid && $stable(
+      hrt_txa_exp_sop
+  ) && $stable(
+      hrt_txa_exp_eop
+  ) && $stable(
+      hrt_txa_exp_data
+  ))
+  else $error("cm_hrt: expired-lane beat changed before it was taken");
+
+  a_exp_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hrt_txa_exp_valid && hrt_txa_exp_sop |-> hrt_txa_exp_data[65])
+  else $error("cm_hrt: expired lane sent a completion without the expired flag");
+
 endmodule
 
 bind cm_hrt cm_hrt_chk u_cm_hrt_chk (
@@ -202,5 +250,13 @@ bind cm_hrt cm_hrt_chk u_cm_hrt_chk (
     .entry_valid(u_entries.valid_q),
     .entry_taken(u_entries.taken),
     .entry_freed(u_entries.freed),
-    .hrt_pool_wait(hrt_pool_wait)
+    .hrt_pool_wait(hrt_pool_wait),
+    .hrt_pool_claim(hrt_pool_claim),
+    .hrt_txa_exp_valid(hrt_txa_exp_valid),
+    .txa_hrt_exp_ready(txa_hrt_exp_ready),
+    .hrt_txa_exp_sop(hrt_txa_exp_sop),
+    .hrt_txa_exp_eop(hrt_txa_exp_eop),
+    .hrt_txa_exp_data(hrt_txa_exp_data),
+    .exp_done_valid(exp_done_valid),
+    .lane_event_q(lane_event_q)
 );

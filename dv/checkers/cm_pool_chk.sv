@@ -27,7 +27,10 @@ module cm_pool_chk (
     input logic [  5:0] take_func,
     input logic [  4:0] take_words,
     input logic         dma_job_push,
-    input logic [ 19:0] job_data
+    input logic [ 19:0] job_data,
+    input logic [ 32:0] hrt_pool_claim,
+    input logic [329:0] pool_hrt_level,
+    input logic [ 32:0] pool_dma_avail
 );
 
   logic [329:0] level_prev;
@@ -113,6 +116,33 @@ module cm_pool_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (pool_flr_done & ~ctl_flr_busy) == '0)
   else $error("pool_flr_done without FLR");
 
+  // RING TAKES AGAINST HELD-READ CLAIMS
+  // A ring take must never remove words a held read was promised. The tracker
+  // decides on the level exported one cycle earlier and shows its claim one
+  // cycle after the decision, so a ring request accepted in cycle a must be
+  // refused when a claim is up in cycle a+2, and from a+1 until the take is
+  // in the level the exported level must already leave out its 16 words.
+  for (genvar f = 0; f < 33; f++) begin : g_ring
+    wire accept_f = dma_pool_req_valid && pool_dma_req_ready && dma_pool_req_func == f;
+    wire [9:0] after_take = (level[f*10+:10] >= 10'd16) ? level[f*10+:10] - 10'd16 : 10'd0;
+    wire export_ok = pool_hrt_level[f*10+:10] <= after_take;
+
+    a_ring_claim_refused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accept_f ##2 hrt_pool_claim[f] |-> ##2 pool_dma_gnt_valid && !pool_dma_gnt_ok)
+    else $error("ring take granted on pool %0d while a held read had a claim", f);
+
+    a_ring_export :
+    assert property (@(posedge clk) disable iff (!rst_n) accept_f |=> export_ok [* 3])
+    else $error("pool %0d exported words of a ring take in flight", f);
+
+    a_ring_avail :
+    assert property (@(posedge clk) disable iff (!rst_n) pool_dma_avail[f] |-> !$past(
+        hrt_pool_claim[f]
+    ))
+    else $error("pool %0d shown available to the ring with a held-read claim", f);
+  end
+
   // LEVELS
   for (genvar f = 0; f < 33; f++) begin : g_func
     a_level_max :
@@ -156,5 +186,8 @@ bind cm_pool cm_pool_chk u_cm_pool_chk (
     .take_func          (take_func),
     .take_words         (take_words),
     .dma_job_push       (dma_job_push),
-    .job_data           (job_data)
+    .job_data           (job_data),
+    .hrt_pool_claim     (hrt_pool_claim),
+    .pool_hrt_level     (pool_hrt_level),
+    .pool_dma_avail     (pool_dma_avail)
 );

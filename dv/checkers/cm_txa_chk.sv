@@ -1,18 +1,33 @@
 module cm_txa_chk #(
-    parameter MAX_BEATS = 8
+    parameter MAX_BEATS = 8,
+    parameter PORTS = 5,
+    parameter EXP = 2
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         tx_valid,
-    input logic         tx_ready,
-    input logic         tx_sop,
-    input logic         tx_eop,
-    input logic [127:0] tx_data,
-    input logic [  3:0] in_valid,
-    input logic [  3:0] in_ready,
-    input logic [  3:0] in_sop,
-    input logic [  3:0] in_eop,
-    input logic [511:0] in_data
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 tx_valid,
+    input logic                 tx_ready,
+    input logic                 tx_sop,
+    input logic                 tx_eop,
+    input logic [        127:0] tx_data,
+    input logic [    PORTS-1:0] in_valid,
+    input logic [    PORTS-1:0] in_ready,
+    input logic [    PORTS-1:0] in_sop,
+    input logic [    PORTS-1:0] in_eop,
+    input logic [PORTS*128-1:0] in_data,
+    input logic [          2:0] posted_valid,
+    input logic [          2:0] posted_ready,
+    input logic [          2:0] posted_sop,
+    input logic [          2:0] posted_eop,
+    input logic [        383:0] posted_data,
+    input logic                 grant,
+    input logic [          2:0] grant_port,
+    input logic [    PORTS-1:0] arb_ready_q,
+    input logic [    PORTS-1:0] arb_urgent_q,
+    input logic                 cur_active_q,
+    input logic                 cur_started_q,
+    input logic                 cur_done,
+    input logic                 open
 );
 
   // TX PACKET STATE
@@ -53,7 +68,7 @@ module cm_txa_chk #(
   always @(posedge clk) begin
     if (!rst_n) begin
       a_reset_quiet :
-      assert (!tx_valid && in_ready == 4'd0)
+      assert (!tx_valid && in_ready == '0)
       else $error("cm_txa: transfer offered or taken in reset");
     end
   end
@@ -61,7 +76,7 @@ module cm_txa_chk #(
   // PRODUCER PORTS
   genvar p;
   generate
-    for (p = 0; p < 4; p++) begin : g_in
+    for (p = 0; p < PORTS; p++) begin : g_in
       logic       inside_q;
       logic [3:0] beats_q;
 
@@ -97,6 +112,64 @@ module cm_txa_chk #(
     end
   endgenerate
 
+  // POSTED PRODUCERS
+  generate
+    for (p = 0; p < 3; p++) begin : g_posted
+      logic inside_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          inside_q <= 1'b0;
+        end else if (posted_valid[p] && posted_ready[p]) begin
+          inside_q <= !posted_eop[p];
+        end
+      end
+
+      a_posted_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          posted_valid[p] && !posted_ready[p] |=> posted_valid[p] && $stable(
+          posted_sop[p]
+      ) && $stable(
+          posted_eop[p]
+      ) && $stable(
+          posted_data[128*p+:128]
+      ))
+      else $error("cm_txa: posted producer %0d withdrew or changed a beat", p);
+
+      a_posted_sop :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          posted_valid[p] |-> (posted_sop[p] == !inside_q))
+      else $error("cm_txa: posted producer %0d sop out of place", p);
+
+      // Once a producer has started a TLP, no other producer is served until
+      // its last beat.
+      a_posted_locked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          inside_q |-> (posted_ready & ~(3'b001 << p)) == 3'b000)
+      else $error("cm_txa: posted producer served inside a TLP of producer %0d", p);
+    end
+  endgenerate
+
+  // EXPIRED COMPLETIONS FIRST
+  // While the expired lane has a TLP ready, no other port is granted.
+  a_exp_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant && arb_ready_q[EXP] |-> grant_port == EXP)
+  else $error("cm_txa: port %0d granted ahead of a ready expired completion", grant_port);
+
+  // Only an expired completion takes the stream from a granted TLP, and only
+  // before that TLP has started. A started TLP is followed only after its
+  // last beat.
+  a_overtake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant && !open |-> grant_port == EXP || arb_urgent_q[grant_port])
+  else $error("cm_txa: a TLP was overtaken by one that is not an expired completion");
+
+  a_started_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant && cur_active_q && cur_started_q |-> cur_done)
+  else $error("cm_txa: a TLP was overtaken after it started");
+
 endmodule
 
 bind cm_txa cm_txa_chk #(
@@ -113,5 +186,18 @@ bind cm_txa cm_txa_chk #(
     .in_ready(in_ready),
     .in_sop(in_sop),
     .in_eop(in_eop),
-    .in_data(in_data)
+    .in_data(in_data),
+    .posted_valid({atc_txa_inv_valid, msix_txa_valid, dma_txa_valid}),
+    .posted_ready({txa_atc_inv_ready, txa_msix_ready, txa_dma_ready}),
+    .posted_sop({atc_txa_inv_sop, msix_txa_sop, dma_txa_sop}),
+    .posted_eop({atc_txa_inv_eop, msix_txa_eop, dma_txa_eop}),
+    .posted_data({atc_txa_inv_data, msix_txa_data, dma_txa_data}),
+    .grant(grant),
+    .grant_port(grant_port),
+    .arb_ready_q(u_arb.ready_q),
+    .arb_urgent_q(u_arb.urgent),
+    .cur_active_q(cur_active_q),
+    .cur_started_q(cur_started_q),
+    .cur_done(cur_done),
+    .open(open)
 );

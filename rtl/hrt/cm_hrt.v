@@ -31,6 +31,7 @@ module cm_hrt (
     input  wire [ 32:0] pool_hrt_nonempty,
     input  wire [329:0] pool_hrt_level,
     output wire [ 32:0] hrt_pool_wait,
+    output wire [ 32:0] hrt_pool_claim,
     output reg          hrt_pool_act_valid,
     output reg  [  5:0] hrt_pool_act_func,
 
@@ -40,6 +41,11 @@ module cm_hrt (
     output wire         hrt_txa_sop,
     output wire         hrt_txa_eop,
     output wire [127:0] hrt_txa_data,
+    output wire         hrt_txa_exp_valid,
+    input  wire         txa_hrt_exp_ready,
+    output wire         hrt_txa_exp_sop,
+    output wire         hrt_txa_exp_eop,
+    output wire [127:0] hrt_txa_exp_data,
 
     // health
     input wire [7:0] sfe_src_state,
@@ -166,7 +172,8 @@ module cm_hrt (
   genvar g;
   generate
     for (g = 0; g < NF; g = g + 1) begin : g_wait
-      assign hrt_pool_wait[g] = (held_q[g] != {LW{1'b0}});
+      assign hrt_pool_wait[g]  = (held_q[g] != {LW{1'b0}});
+      assign hrt_pool_claim[g] = hrt_pool_wait[g] | want_q[g] | (claimed_q[g] != {CLAIM_W{1'b0}});
     end
   endgenerate
 
@@ -179,6 +186,11 @@ module cm_hrt (
   wire              pick_expired;
   wire              pick_reset;
   wire              alloc_valid;
+  wire              lane_ready;
+  wire              lane_valid;
+  wire [       5:0] lane_func;
+  wire [META_W-1:0] lane_meta;
+  wire              lane_reset;
 
   cm_hrt_entries #(
       .META_W(META_W)
@@ -188,6 +200,7 @@ module cm_hrt (
       .rxd_time     (rxd_time),
       .flr_q        (flr_q),
       .wake_ok      (wake_ok),
+      .empty_q      (~nonempty_q),
       .alloc_valid  (alloc_valid),
       .alloc_func   (arr_func),
       .alloc_arrival(arr_arrival),
@@ -198,7 +211,39 @@ module cm_hrt (
       .pick_func    (pick_func),
       .pick_meta    (pick_meta),
       .pick_expired (pick_expired),
-      .pick_reset   (pick_reset)
+      .pick_reset   (pick_reset),
+      .lane_ready   (lane_ready),
+      .lane_valid   (lane_valid),
+      .lane_func    (lane_func),
+      .lane_meta    (lane_meta),
+      .lane_reset   (lane_reset)
+  );
+
+  // EXPIRED-READ LANE
+  wire       lane_full;
+  wire       lane_fire = lane_valid & lane_ready;
+  wire       exp_done_valid;
+  wire [5:0] exp_done_func;
+
+  assign lane_ready = ~lane_full;
+
+  cm_hrt_exp u_exp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push             (lane_fire),
+      .push_func        (lane_func),
+      .push_meta        (lane_meta),
+      .push_reset       (lane_reset),
+      .full             (lane_full),
+      .sfe_src_state    (sfe_src_state),
+      .cnd_kat_ok       (cnd_kat_ok),
+      .hrt_txa_exp_valid(hrt_txa_exp_valid),
+      .txa_hrt_exp_ready(txa_hrt_exp_ready),
+      .hrt_txa_exp_sop  (hrt_txa_exp_sop),
+      .hrt_txa_exp_eop  (hrt_txa_exp_eop),
+      .hrt_txa_exp_data (hrt_txa_exp_data),
+      .done_valid       (exp_done_valid),
+      .done_func        (exp_done_func)
   );
 
   // ARRIVAL DECISION
@@ -316,7 +361,9 @@ module cm_hrt (
   wire [NF-1:0] alloc_dec = alloc_valid ? one << arr_func : {NF{1'b0}};
   wire [NF-1:0] pick_dec = pick_fire ? one << pick_func : {NF{1'b0}};
   wire [NF-1:0] rxd_dec = rxd_fire ? one << rxd_hrt_func : {NF{1'b0}};
+  wire [NF-1:0] lane_dec = lane_fire ? one << lane_func : {NF{1'b0}};
   wire [NF-1:0] done_dec = done_valid ? one << done_func : {NF{1'b0}};
+  wire [NF-1:0] exp_done_dec = exp_done_valid ? one << exp_done_func : {NF{1'b0}};
   wire [NF-1:0] want_dec = (job_push && job_push_want) ? one << job_push_func : {NF{1'b0}};
 
   // A claim is added one cycle late, to keep the pick out of the counter's
@@ -351,9 +398,9 @@ module cm_hrt (
     end else begin
       for (f = 0; f < NF; f = f + 1) begin
         held_q[f] <= held_q[f] + {{(LW - 1) {1'b0}}, alloc_dec[f]} -
-            {{(LW - 1) {1'b0}}, pick_dec[f]};
+            {{(LW - 1) {1'b0}}, pick_dec[f]} - {{(LW - 1) {1'b0}}, lane_dec[f]};
         inside_q[f] <= inside_q[f] + {{(INSIDE_W - 1) {1'b0}}, rxd_dec[f]} -
-            {{(INSIDE_W - 1) {1'b0}}, done_dec[f]};
+            {{(INSIDE_W - 1) {1'b0}}, done_dec[f]} - {{(INSIDE_W - 1) {1'b0}}, exp_done_dec[f]};
         claimed_q[f] <= claimed_q[f] +
             (want_q[f] ? {{(CLAIM_W - 4) {1'b0}}, want_words_q} : {CLAIM_W{1'b0}}) -
             (release_dec[f] ? {{(CLAIM_W - 4) {1'b0}}, release2_words_q} : {CLAIM_W{1'b0}});
@@ -372,6 +419,31 @@ module cm_hrt (
     end
   end
 
+  // STATISTICS EVENTS
+  // Both lanes can finish a completion in the same cycle. The main lane's
+  // event goes first and the expired lane's waits one cycle; each lane
+  // finishes at most every other cycle, so the waiting one is never overrun.
+  reg       lane_event_q;
+  reg [5:0] lane_func_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_event_q <= 1'b0;
+      lane_func_q  <= 6'd0;
+    end else begin
+      lane_event_q <= exp_done_valid && done_valid;
+      if (exp_done_valid) begin
+        lane_func_q <= exp_done_func;
+      end
+    end
+  end
+
+  wire       issue_lane = lane_event_q || (exp_done_valid && !done_valid);
+  wire       event_valid = done_valid || issue_lane;
+  wire [5:0] event_func = done_valid ? done_func : lane_event_q ? lane_func_q : exp_done_func;
+  wire       event_busy = done_valid && done_busy;
+  wire       event_expired = done_valid ? done_expired : 1'b1;
+
   // REGISTERS
   cm_hrt_regs u_regs (
       .clk         (clk),
@@ -386,10 +458,10 @@ module cm_hrt (
       .hrt_rb_rdata(hrt_rb_rdata),
       .flr_q       (flr_q),
       .held_flat   (held_flat),
-      .done_valid  (done_valid),
-      .done_func   (done_func),
-      .done_busy   (done_busy),
-      .done_expired(done_expired),
+      .done_valid  (event_valid),
+      .done_func   (event_func),
+      .done_busy   (event_busy),
+      .done_expired(event_expired),
       .limit_flat  (limit_flat)
   );
 

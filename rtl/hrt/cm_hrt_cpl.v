@@ -342,24 +342,24 @@ module cm_hrt_cpl (
   end
 
   // OUTPUT BEATS
-  reg  [          2:0] beat_q;  // 0 descriptor, then payload beats
+  reg [2:0] beat_q;  // 0 descriptor, then payload beats
   // Only the beat count bits of the rounded length are used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          5:0] len_round = {1'b0, rec_len} + 6'd3;
+  wire [5:0] len_round = {1'b0, rec_len} + 6'd3;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [          2:0] last_beat = len_round[4:2];
+  wire [2:0] last_beat = len_round[4:2];
 
-  reg                  out_valid_q;
-  reg                  out_sop_q;
-  reg                  out_eop_q;
-  reg  [CM_BEAT_W-1:0] out_data_q;
-  reg  [          5:0] out_func_q;
-  reg                  out_busy_q;
-  reg                  out_expired_q;
+  reg out_valid_q;
+  reg out_sop_q;
+  reg out_eop_q;
+  reg [CM_BEAT_W-1:0] out_data_q;
+  reg [5:0] out_func_q;
+  reg out_busy_q;
+  reg out_expired_q;
 
-  wire                 out_load = ~rec_empty & (~out_valid_q | txa_hrt_ready);
-  wire                 load_last = (beat_q == last_beat);
-  reg  [CM_BEAT_W-1:0] payload_beat;
+  wire load_last = (beat_q == last_beat);
+  wire out_load = ~rec_empty & (~out_valid_q | txa_hrt_ready);
+  reg [CM_BEAT_W-1:0] payload_beat;
 
   always @(*) begin
     case (beat_q)

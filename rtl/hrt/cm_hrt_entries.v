@@ -8,6 +8,7 @@ module cm_hrt_entries #(
     input wire [11:0] rxd_time,
     input wire [32:0] flr_q,  // function in FLR, registered
     input wire [32:0] wake_ok,  // pool holds unclaimed words, function not in FLR
+    input wire [32:0] empty_q,  // pool empty, registered
 
     // allocation
     input  wire              alloc_valid,
@@ -22,7 +23,14 @@ module cm_hrt_entries #(
     output wire [       5:0] pick_func,
     output wire [META_W-1:0] pick_meta,
     output wire              pick_expired,
-    output wire              pick_reset
+    output wire              pick_reset,
+
+    // expired-read lane pick
+    input  wire              lane_ready,
+    output wire              lane_valid,
+    output wire [       5:0] lane_func,
+    output wire [META_W-1:0] lane_meta,
+    output wire              lane_reset
 );
 
   // The shared include files hold more fields than one module uses.
@@ -37,6 +45,7 @@ module cm_hrt_entries #(
   reg [N-1:0] valid_q;
   reg [N-1:0] expired_q;
   reg [N-1:0] flr_cand_q;
+  reg [N-1:0] lane_ok_q;  // pool empty or function in FLR, a cycle late
   reg [CM_FUNC_W-1:0] func_q[0:N-1];
   reg [CM_TIME_W-1:0] arrival_q[0:N-1];
   reg [META_W-1:0] meta_q[0:N-1];
@@ -62,17 +71,20 @@ module cm_hrt_entries #(
     end
   end
 
-  wire [        N-1:0] exp_cand = valid_q & expired_q;
-  wire [        N-1:0] flr_cand = valid_q & flr_cand_q;
+  // Expired entries that will take no words leave by their own lane and are
+  // never offered to the main pick, so the two picks cannot meet.
+  wire [N-1:0] lane_cand = valid_q & expired_q & lane_ok_q;
+  wire [N-1:0] exp_cand = valid_q & expired_q & ~lane_ok_q;
+  wire [N-1:0] flr_cand = valid_q & flr_cand_q & ~lane_cand;
 
   // PICK
   // Expired entries first, then entries of functions in FLR, then woken entries.
-  wire [        N-1:0] class_vec = (|exp_cand) ? exp_cand : (|flr_cand) ? flr_cand : wake_cand;
-  wire [        N-1:0] pick_vec = class_vec & ~(class_vec - 1'b1);
-  wire                 pick_fire = pick_ready & (|class_vec);
+  wire [N-1:0] class_vec = (|exp_cand) ? exp_cand : (|flr_cand) ? flr_cand : wake_cand & ~lane_cand;
+  wire [N-1:0] pick_vec = class_vec & ~(class_vec - 1'b1);
+  wire pick_fire = pick_ready & (|class_vec);
 
-  reg  [CM_FUNC_W-1:0] pick_func_mux;
-  reg  [   META_W-1:0] pick_meta_mux;
+  reg [CM_FUNC_W-1:0] pick_func_mux;
+  reg [META_W-1:0] pick_meta_mux;
 
   always @(*) begin
     pick_func_mux = {CM_FUNC_W{1'b0}};
@@ -89,7 +101,28 @@ module cm_hrt_entries #(
   assign pick_expired = |(pick_vec & expired_q);
   assign pick_reset   = flr_q[pick_func_mux];
 
-  wire [N-1:0] freed = pick_fire ? pick_vec : {N{1'b0}};
+  // LANE PICK
+  wire [        N-1:0] lane_vec = lane_cand & ~(lane_cand - 1'b1);
+  wire                 lane_fire = lane_ready & (|lane_cand);
+
+  reg  [CM_FUNC_W-1:0] lane_func_mux;
+  reg  [   META_W-1:0] lane_meta_mux;
+
+  always @(*) begin
+    lane_func_mux = {CM_FUNC_W{1'b0}};
+    lane_meta_mux = {META_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      lane_func_mux = lane_func_mux | ({CM_FUNC_W{lane_vec[i]}} & func_q[i]);
+      lane_meta_mux = lane_meta_mux | ({META_W{lane_vec[i]}} & meta_q[i]);
+    end
+  end
+
+  assign lane_valid = |lane_cand;
+  assign lane_func  = lane_func_mux;
+  assign lane_meta  = lane_meta_mux;
+  assign lane_reset = flr_q[lane_func_mux];
+
+  wire [N-1:0] freed = (pick_fire ? pick_vec : {N{1'b0}}) | (lane_fire ? lane_vec : {N{1'b0}});
   wire [N-1:0] taken = alloc_valid ? alloc_onehot : {N{1'b0}};
 
   // DEADLINE
@@ -109,6 +142,7 @@ module cm_hrt_entries #(
       valid_q    <= {N{1'b0}};
       expired_q  <= {N{1'b0}};
       flr_cand_q <= {N{1'b0}};
+      lane_ok_q  <= {N{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
         ahead_q[i] <= {N{1'b0}};
       end
@@ -117,6 +151,7 @@ module cm_hrt_entries #(
       expired_q <= (expired_q | late) & valid_q & ~freed & ~taken;
       for (i = 0; i < N; i = i + 1) begin
         flr_cand_q[i] <= valid_q[i] & flr_q[func_q[i]];
+        lane_ok_q[i]  <= valid_q[i] & (empty_q[func_q[i]] | flr_q[func_q[i]]);
         if (taken[i]) begin
           ahead_q[i] <= same_func & ~freed;
         end else begin

@@ -57,9 +57,9 @@ module cm_hrt_regs (
 
   // COMPLETION EVENTS
   // A counter is read one cycle after its event, incremented in the next cycle
-  // and written in the one after that. A completion is at least two beats,
-  // so events are two cycles apart, and a read that meets the write of the
-  // previous event of its function takes the incremented value instead.
+  // and written in the one after that. Events can come in every cycle (two
+  // completion lanes), so a read of a function still in the increment or the
+  // write stage takes the value from that stage instead, the younger first.
   reg ev_valid_q;
   reg [5:0] ev_func_q;
   reg ev_busy_q;
@@ -75,7 +75,10 @@ module cm_hrt_regs (
   reg [31:0] reads_next_q;
   reg [31:0] busy_next_q;
 
+  wire forward_inc = inc_valid_q && (inc_func_q == ev_func_q);
   wire forward = wr_valid_q && (wr_func_q == ev_func_q);
+  wire [31:0] reads_inc = reads_sel_q + 32'd1;
+  wire [31:0] busy_inc = busy_sel_q + {31'd0, inc_busy_q};
   wire [NF-1:0] ev_dec = wr_valid_q ? {{(NF - 1) {1'b0}}, 1'b1} << wr_func_q : {NF{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -95,20 +98,21 @@ module cm_hrt_regs (
       reads_next_q <= 32'd0;
       busy_next_q  <= 32'd0;
     end else begin
-      ev_valid_q   <= done_valid;
-      ev_func_q    <= done_func;
-      ev_busy_q    <= done_busy;
+      ev_valid_q <= done_valid;
+      ev_func_q <= done_func;
+      ev_busy_q <= done_busy;
       ev_expired_q <= done_expired;
-      inc_valid_q  <= ev_valid_q;
-      inc_func_q   <= ev_func_q;
-      inc_busy_q   <= ev_busy_q;
-      reads_sel_q  <= forward ? reads_next_q : reads_q[ev_func_q];
-      busy_sel_q   <= (forward && wr_busy_q) ? busy_next_q : busy_q[ev_func_q];
-      wr_valid_q   <= inc_valid_q;
-      wr_func_q    <= inc_func_q;
-      wr_busy_q    <= inc_busy_q;
-      reads_next_q <= reads_sel_q + 32'd1;
-      busy_next_q  <= busy_sel_q + 32'd1;
+      inc_valid_q <= ev_valid_q;
+      inc_func_q <= ev_func_q;
+      inc_busy_q <= ev_busy_q;
+      reads_sel_q <= forward_inc ? reads_inc : forward ? reads_next_q : reads_q[ev_func_q];
+      busy_sel_q   <= forward_inc ? busy_inc :
+                      (forward && wr_busy_q) ? busy_next_q : busy_q[ev_func_q];
+      wr_valid_q <= inc_valid_q;
+      wr_func_q <= inc_func_q;
+      wr_busy_q <= inc_busy_q;
+      reads_next_q <= reads_inc;
+      busy_next_q <= busy_sel_q + 32'd1;
     end
   end
 

@@ -23,6 +23,7 @@ module cm_pool (
     output wire [ 32:0] pool_hrt_nonempty,
     output wire [329:0] pool_hrt_level,
     input  wire [ 32:0] hrt_pool_wait,
+    input  wire [ 32:0] hrt_pool_claim,
     input  wire         hrt_pool_act_valid,
     input  wire [  5:0] hrt_pool_act_func,
 
@@ -67,7 +68,6 @@ module cm_pool (
   wire [ 32:0] write_busy;
   wire [329:0] level;
 
-  assign pool_hrt_level = level;
   // Pending counts are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [329:0] pending;
@@ -136,7 +136,7 @@ module cm_pool (
       .pool_hrt_gnt_words  (pool_hrt_gnt_words),
       .pool_hrt_gnt_blocked(pool_hrt_gnt_blocked),
       .pool_hrt_nonempty   (pool_hrt_nonempty),
-      .hrt_pool_wait       (hrt_pool_wait),
+      .hrt_pool_claim      (hrt_pool_claim),
       .dma_pool_req_valid  (dma_pool_req_valid),
       .pool_dma_req_ready  (pool_dma_req_ready),
       .dma_pool_req_func   (dma_pool_req_func),
@@ -155,6 +155,7 @@ module cm_pool (
       .zeroizing           (zeroizing),
       .zero_clear          (zero_clear),
       .level               (level),
+      .level_hrt           (pool_hrt_level),
       .drain_busy          (drain_busy),
       .take_valid          (take_valid),
       .take_func           (take_func),

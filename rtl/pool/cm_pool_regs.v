@@ -131,6 +131,22 @@ module cm_pool_regs (
     end
   end
 
+  // GRANTED WORDS
+  // The take is decoded into one bit per function a cycle ahead of the add,
+  // to keep the decode and the fan-out to 33 counters out of the adder's cycle.
+  reg [CM_NFUNC-1:0] take_hit_q;
+  reg [         4:0] take_words_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_hit_q   <= {CM_NFUNC{1'b0}};
+      take_words_q <= 5'd0;
+    end else begin
+      take_hit_q   <= take_valid ? {{(CM_NFUNC - 1) {1'b0}}, 1'b1} << take_func : {CM_NFUNC{1'b0}};
+      take_words_q <= take_words;
+    end
+  end
+
   // PER-FUNCTION REGISTERS
   genvar f;
   generate
@@ -146,8 +162,8 @@ module cm_pool_regs (
           if (ded_valid && ded_func == f) begin
             ded_count_q[f] <= ded_count_q[f] + 32'd1;
           end
-          if (take_valid && take_func == f) begin
-            words_count_q[f] <= words_count_q[f] + {27'd0, take_words};
+          if (take_hit_q[f]) begin
+            words_count_q[f] <= words_count_q[f] + {27'd0, take_words_q};
           end
         end
       end

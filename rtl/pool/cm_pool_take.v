@@ -12,7 +12,7 @@ module cm_pool_take (
     output reg  [ 3:0] pool_hrt_gnt_words,
     output reg         pool_hrt_gnt_blocked,
     output wire [32:0] pool_hrt_nonempty,
-    input  wire [32:0] hrt_pool_wait,
+    input  wire [32:0] hrt_pool_claim,
 
     // DMA RING ENGINE
     input  wire        dma_pool_req_valid,
@@ -37,6 +37,7 @@ module cm_pool_take (
     input  wire [ 32:0] zeroizing,
     input  wire [ 32:0] zero_clear,
     output wire [329:0] level,
+    output wire [329:0] level_hrt,     // less any ring take in flight
     output wire [ 32:0] drain_busy,
     output reg          take_valid,
     output reg  [  5:0] take_func,
@@ -50,11 +51,14 @@ module cm_pool_take (
 
   localparam JOB_CNT_W = 4;
 
-  reg  [CM_LEVEL_W-1:0] level_q                         [0:CM_NFUNC-1];
-  reg  [CM_POOL_AW-1:0] rd_ptr_q                        [0:CM_NFUNC-1];
-  reg  [ JOB_CNT_W-1:0] jobs_q                          [0:CM_NFUNC-1];
+  reg  [CM_LEVEL_W-1:0] level_q                                    [0:CM_NFUNC-1];
+  reg  [CM_POOL_AW-1:0] rd_ptr_q                                   [0:CM_NFUNC-1];
+  reg  [ JOB_CNT_W-1:0] jobs_q                                     [0:CM_NFUNC-1];
 
-  // Stage 1 holds the request, stage 2 the selected pool state
+  // Stage 1 holds the request, stage 2 the selected pool state. A ring request
+  // spends one cycle in stage 0 first.
+  reg                   req_s0;
+  reg  [ CM_FUNC_W-1:0] func_s0;
   reg                   req_s1;
   reg                   dma_s1;
   reg  [ CM_FUNC_W-1:0] func_s1;
@@ -68,14 +72,37 @@ module cm_pool_take (
   reg                   blocked_s2;
 
   // ACCEPT
-  // One request is in the stage at a time, so a grant always sees the level
+  // One request is in the stages at a time, so a grant always sees the level
   // left by the previous one.
-  wire                  stage_free = !req_s1 && !req_s2;
+  wire                  stage_free = !req_s0 && !req_s1 && !req_s2;
   assign pool_hrt_req_ready = stage_free && !hrt_job_full;
   assign pool_dma_req_ready = stage_free && !dma_job_full && !hrt_pool_req_valid;
 
   wire hrt_accept = hrt_pool_req_valid && pool_hrt_req_ready;
   wire dma_accept = dma_pool_req_valid && pool_dma_req_ready;
+
+  // RING TAKES AGAINST HELD-READ CLAIMS
+  // The tracker decides on the level exported one cycle earlier, and its claim
+  // reaches this unit one cycle after the decision. For a ring request
+  // accepted in cycle a:
+  //   - A read decided in a+1 or earlier shows its claim by a+2, when the ring
+  //     request is checked in stage 1, and the ring grant is refused.
+  //   - A read decided in a+2 to a+4 sees the level exported in a+1 to a+3,
+  //     which leaves out the 16 words while the request is in stages 0 to 2.
+  //   - A read decided later sees the level after the take.
+  // A refused request still lowers the exported level for those three cycles,
+  // and a read may then wait a few cycles instead of being served at once.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_s0  <= 1'b0;
+      func_s0 <= {CM_FUNC_W{1'b0}};
+    end else begin
+      req_s0 <= dma_accept;
+      if (dma_accept) begin
+        func_s0 <= dma_pool_req_func;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,14 +111,14 @@ module cm_pool_take (
       func_s1  <= {CM_FUNC_W{1'b0}};
       words_s1 <= 4'd0;
     end else begin
-      req_s1 <= hrt_accept || dma_accept;
+      req_s1 <= hrt_accept || req_s0;
       if (hrt_accept) begin
         dma_s1   <= 1'b0;
         func_s1  <= hrt_pool_req_func;
         words_s1 <= hrt_pool_req_words;
-      end else if (dma_accept) begin
+      end else if (req_s0) begin
         dma_s1   <= 1'b1;
-        func_s1  <= dma_pool_req_func;
+        func_s1  <= func_s0;
         words_s1 <= 4'd0;
       end
     end
@@ -118,7 +145,7 @@ module cm_pool_take (
         level_s2  <= func_ok_s1 ? level_q[func_s1] : {CM_LEVEL_W{1'b0}};
         rd_ptr_s2 <= func_ok_s1 ? rd_ptr_q[func_s1] : {CM_POOL_AW{1'b0}};
         blocked_s2 <= !func_ok_s1 || zeroizing[func_s1] ||
-                      (dma_s1 && hrt_pool_wait[func_s1]);
+                      (dma_s1 && hrt_pool_claim[func_s1]);
       end
     end
   end
@@ -195,15 +222,22 @@ module cm_pool_take (
         if (!rst_n) begin
           pool_dma_avail[f] <= 1'b0;
         end else begin
-          pool_dma_avail[f] <= (level_q[f] >= CM_DMA_GRANT_WORDS) && !hrt_pool_wait[f] &&
+          pool_dma_avail[f] <= (level_q[f] >= CM_DMA_GRANT_WORDS) && !hrt_pool_claim[f] &&
                                !zeroizing[f];
         end
       end
 
+      wire ring_f = (req_s0 && func_s0 == f) || (req_s1 && dma_s1 && func_s1 == f) ||
+                    (req_s2 && dma_s2 && func_s2 == f);
+      wire [CM_LEVEL_W-1:0] ring_left = (level_q[f] >= CM_DMA_GRANT_WORDS) ?
+          level_q[f] - CM_DMA_GRANT_WORDS : {CM_LEVEL_W{1'b0}};
+
       assign level[f*CM_LEVEL_W+:CM_LEVEL_W] = level_q[f];
+      assign level_hrt[f*CM_LEVEL_W+:CM_LEVEL_W] = ring_f ? ring_left : level_q[f];
       assign pool_hrt_nonempty[f] = (level_q[f] != {CM_LEVEL_W{1'b0}}) && !zeroizing[f];
       assign drain_busy[f] = (jobs_q[f] != {JOB_CNT_W{1'b0}}) ||
-                             (req_s1 && func_s1 == f) || (req_s2 && func_s2 == f);
+                             (req_s0 && func_s0 == f) || (req_s1 && func_s1 == f) ||
+                             (req_s2 && func_s2 == f);
     end
   endgenerate
 

@@ -38,19 +38,40 @@ module cm_txa (
     input  wire         hrt_txa_eop,
     input  wire [127:0] hrt_txa_data,
 
-    // POSTED REQUESTS
-    input  wire         pst_txa_valid,
-    output wire         txa_pst_ready,
-    input  wire         pst_txa_sop,
-    input  wire         pst_txa_eop,
-    input  wire [127:0] pst_txa_data,
+    // EXPIRED ENTROPY COMPLETIONS
+    input  wire         hrt_txa_exp_valid,
+    output wire         txa_hrt_exp_ready,
+    input  wire         hrt_txa_exp_sop,
+    input  wire         hrt_txa_exp_eop,
+    input  wire [127:0] hrt_txa_exp_data,
+
+    // RING WRITES
+    input  wire         dma_txa_valid,
+    output wire         txa_dma_ready,
+    input  wire         dma_txa_sop,
+    input  wire         dma_txa_eop,
+    input  wire [127:0] dma_txa_data,
+
+    // MSI-X MESSAGES
+    input  wire         msix_txa_valid,
+    output wire         txa_msix_ready,
+    input  wire         msix_txa_sop,
+    input  wire         msix_txa_eop,
+    input  wire [127:0] msix_txa_data,
+
+    // INVALIDATE COMPLETIONS
+    input  wire         atc_txa_inv_valid,
+    output wire         txa_atc_inv_ready,
+    input  wire         atc_txa_inv_sop,
+    input  wire         atc_txa_inv_eop,
+    input  wire [127:0] atc_txa_inv_data,
 
     // TRANSLATION REQUESTS
-    input  wire         npr_txa_valid,
-    output wire         txa_npr_ready,
-    input  wire         npr_txa_sop,
-    input  wire         npr_txa_eop,
-    input  wire [127:0] npr_txa_data,
+    input  wire         atc_txa_req_valid,
+    output wire         txa_atc_req_ready,
+    input  wire         atc_txa_req_sop,
+    input  wire         atc_txa_req_eop,
+    input  wire [127:0] atc_txa_req_data,
 
     // FUNCTION CONTROL
     input  wire [527:0] ctl_rid,
@@ -63,11 +84,12 @@ module cm_txa (
   `include "cm_tlp.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam PORTS = 4;
+  localparam PORTS = 5;
   localparam RXD = 0;
   localparam HRT = 1;
-  localparam PST = 2;
-  localparam NPR = 3;
+  localparam EXP = 2;
+  localparam PST = 3;
+  localparam REQ = 4;
 
   localparam KIND_CPL = 0;
   localparam KIND_PST = 1;
@@ -76,17 +98,43 @@ module cm_txa (
   localparam BUF_DEPTH = 8;
   localparam BUF_AW = 3;
   localparam SNAP_W = 8;
-  localparam PEND_W = 6;  // TLPs of one function held, at most 39
+  localparam PEND_W = 6;  // TLPs of one function held, at most 48
   localparam OUT_W = CM_FUNC_W + 2 + CM_BEAT_W;
 
+  // POSTED MERGE
+  wire         pst_valid;
+  wire         pst_ready;
+  wire         pst_sop;
+  wire         pst_eop;
+  wire [127:0] pst_data;
+
+  cm_txa_pmux u_pmux (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid({atc_txa_inv_valid, msix_txa_valid, dma_txa_valid}),
+      .in_ready({txa_atc_inv_ready, txa_msix_ready, txa_dma_ready}),
+      .in_sop({atc_txa_inv_sop, msix_txa_sop, dma_txa_sop}),
+      .in_eop({atc_txa_inv_eop, msix_txa_eop, dma_txa_eop}),
+      .in_data({atc_txa_inv_data, msix_txa_data, dma_txa_data}),
+      .out_valid(pst_valid),
+      .out_ready(pst_ready),
+      .out_sop(pst_sop),
+      .out_eop(pst_eop),
+      .out_data(pst_data)
+  );
+
   // PORT BUSES
-  wire [PORTS-1:0] in_valid = {npr_txa_valid, pst_txa_valid, hrt_txa_valid, rxd_txa_valid};
-  wire [PORTS-1:0] in_sop = {npr_txa_sop, pst_txa_sop, hrt_txa_sop, rxd_txa_sop};
-  wire [PORTS-1:0] in_eop = {npr_txa_eop, pst_txa_eop, hrt_txa_eop, rxd_txa_eop};
-  wire [PORTS*CM_BEAT_W-1:0] in_data = {npr_txa_data, pst_txa_data, hrt_txa_data, rxd_txa_data};
+  wire [PORTS-1:0] in_valid = {
+    atc_txa_req_valid, pst_valid, hrt_txa_exp_valid, hrt_txa_valid, rxd_txa_valid
+  };
+  wire [PORTS-1:0] in_sop = {atc_txa_req_sop, pst_sop, hrt_txa_exp_sop, hrt_txa_sop, rxd_txa_sop};
+  wire [PORTS-1:0] in_eop = {atc_txa_req_eop, pst_eop, hrt_txa_exp_eop, hrt_txa_eop, rxd_txa_eop};
+  wire [PORTS*CM_BEAT_W-1:0] in_data = {
+    atc_txa_req_data, pst_data, hrt_txa_exp_data, hrt_txa_data, rxd_txa_data
+  };
   wire [PORTS-1:0] in_ready;
 
-  assign {txa_npr_ready, txa_pst_ready, txa_hrt_ready, txa_rxd_ready} = in_ready;
+  assign {txa_atc_req_ready, pst_ready, txa_hrt_exp_ready, txa_hrt_ready, txa_rxd_ready} = in_ready;
 
   wire [ PORTS-1:0] in_first = in_valid & in_ready & in_sop;
 
@@ -98,7 +146,7 @@ module cm_txa (
   wire [SNAP_W-1:0] posted_in_now = posted_in_q + {{(SNAP_W - 1) {1'b0}}, in_first[PST]};
 
   wire              grant;
-  wire [       1:0] grant_port;
+  wire [       2:0] grant_port;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,7 +180,7 @@ module cm_txa (
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
       cm_txa_port #(
-          .KIND (p == PST ? KIND_PST : (p == NPR ? KIND_REQ : KIND_CPL)),
+          .KIND (p == PST ? KIND_PST : (p == REQ ? KIND_REQ : KIND_CPL)),
           .DEPTH(BUF_DEPTH),
           .AW   (BUF_AW)
       ) u_port (
@@ -167,7 +215,7 @@ module cm_txa (
   wire [      8:0] grant_need = head_need[grant_port*9+:9];
 
   cm_txa_cred #(
-      .CANDIDATES(2)
+      .CANDIDATES(3)
   ) u_cred_cpl (
       .clk(clk),
       .rst_n(rst_n),
@@ -175,9 +223,9 @@ module cm_txa (
       .data_limit(cred_cpld_limit),
       .hdr_inf(cred_cplh_inf),
       .data_inf(cred_cpld_inf),
-      .need(head_need[HRT*9+8:RXD*9]),
-      .ok(cred_ok[HRT:RXD]),
-      .take(head_take[RXD] || head_take[HRT]),
+      .need(head_need[EXP*9+8:RXD*9]),
+      .ok(cred_ok[EXP:RXD]),
+      .take(head_take[RXD] || head_take[HRT] || head_take[EXP]),
       .take_need(grant_need)
   );
 
@@ -205,27 +253,39 @@ module cm_txa (
       .data_limit(cred_npd_limit),
       .hdr_inf(cred_nph_inf),
       .data_inf(cred_npd_inf),
-      .need(head_need[NPR*9+:9]),
-      .ok(cred_ok[NPR]),
-      .take(head_take[NPR]),
+      .need(head_need[REQ*9+:9]),
+      .ok(cred_ok[REQ]),
+      .take(head_take[REQ]),
       .take_need(grant_need)
   );
 
   // ORDER
-  wire [   SNAP_W-1:0] posted_ahead = head_snap[RXD*SNAP_W+:SNAP_W] - posted_out_q;
-  wire                 posted_done = posted_ahead[SNAP_W-1] || (posted_ahead == {SNAP_W{1'b0}});
+  wire [SNAP_W-1:0] posted_ahead = head_snap[RXD*SNAP_W+:SNAP_W] - posted_out_q;
+  wire posted_done = posted_ahead[SNAP_W-1] || (posted_ahead == {SNAP_W{1'b0}});
 
-  wire [    PORTS-1:0] ready = head_valid & cred_ok & {3'b111, posted_done};
+  wire [PORTS-1:0] ready = head_valid & cred_ok & {{(PORTS - 1) {1'b1}}, posted_done};
 
   // ARBITER
-  reg                  cur_active_q;
-  reg  [          1:0] cur_port_q;
-  reg  [CM_FUNC_W-1:0] cur_func_q;
-  wire                 out_full;
-  wire                 cur_beat_valid = beat_valid[cur_port_q];
-  wire                 cur_beat_eop = beat_eop[cur_port_q];
-  wire                 stream = cur_active_q && cur_beat_valid && !out_full;
-  wire                 open = !cur_active_q || (stream && cur_beat_eop);
+  // A TLP starts when its first beat enters the output buffer. An expired
+  // completion may still overtake a granted TLP that has not started (the
+  // buffer is full while TX stalls): the granted TLP is parked and resumes
+  // once no expired completion is ready at the end of the one streaming. Its
+  // head was already taken and its credits counted, so nothing is undone.
+  reg cur_active_q;
+  reg cur_started_q;
+  reg [2:0] cur_port_q;
+  reg [CM_FUNC_W-1:0] cur_func_q;
+  reg parked_q;
+  reg [2:0] parked_port_q;
+  reg [CM_FUNC_W-1:0] parked_func_q;
+  wire out_full;
+  wire cur_beat_valid = beat_valid[cur_port_q];
+  wire cur_beat_eop = beat_eop[cur_port_q];
+  wire stream = cur_active_q && cur_beat_valid && !out_full;
+  wire cur_done = stream && cur_beat_eop;
+  wire open = !cur_active_q || (cur_done && !parked_q);
+  wire waiting = cur_active_q && !cur_started_q && !stream && !parked_q && (cur_port_q != EXP);
+  wire open_urgent = waiting || (cur_done && parked_q);
 
   cm_txa_arb u_arb (
       .clk(clk),
@@ -233,23 +293,47 @@ module cm_txa (
       .ready(ready),
       .expired(any_expired),
       .open(open),
+      .open_urgent(open_urgent),
+      .open_port(parked_q ? parked_port_q : cur_port_q),
       .grant(grant),
       .grant_port(grant_port)
   );
 
+  wire park = grant && waiting;
+  wire resume = cur_done && parked_q && !grant;
+
   // STREAM
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_active_q <= 1'b0;
-      cur_port_q   <= 2'd0;
-      cur_func_q   <= {CM_FUNC_W{1'b0}};
+      cur_active_q  <= 1'b0;
+      cur_started_q <= 1'b0;
+      cur_port_q    <= 3'd0;
+      cur_func_q    <= {CM_FUNC_W{1'b0}};
+      parked_q      <= 1'b0;
+      parked_port_q <= 3'd0;
+      parked_func_q <= {CM_FUNC_W{1'b0}};
     end else begin
       if (grant) begin
-        cur_active_q <= 1'b1;
-        cur_port_q   <= grant_port;
-        cur_func_q   <= head_func[grant_port*CM_FUNC_W+:CM_FUNC_W];
+        cur_active_q  <= 1'b1;
+        cur_started_q <= 1'b0;
+        cur_port_q    <= grant_port;
+        cur_func_q    <= head_func[grant_port*CM_FUNC_W+:CM_FUNC_W];
+      end else if (resume) begin
+        cur_started_q <= 1'b0;
+        cur_port_q    <= parked_port_q;
+        cur_func_q    <= parked_func_q;
       end else if (open) begin
         cur_active_q <= 1'b0;
+      end else if (stream) begin
+        cur_started_q <= 1'b1;
+      end
+
+      if (park) begin
+        parked_q      <= 1'b1;
+        parked_port_q <= cur_port_q;
+        parked_func_q <= cur_func_q;
+      end else if (resume) begin
+        parked_q <= 1'b0;
       end
     end
   end
@@ -306,8 +390,9 @@ module cm_txa (
       reg [PEND_W-1:0] count_q;
       wire [       2:0] arrive = {2'd0, in_first[RXD] && (rxd_txa_data[CM_CD_FUNC_LO+:CM_FUNC_W] == f)} +
                                  {2'd0, in_first[HRT] && (hrt_txa_data[CM_CD_FUNC_LO+:CM_FUNC_W] == f)} +
-                                 {2'd0, in_first[PST] && (pst_txa_data[CM_PD_FUNC_LO+:CM_FUNC_W] == f)} +
-                                 {2'd0, in_first[NPR] && (npr_txa_data[CM_TD_FUNC_LO+:CM_FUNC_W] == f)};
+                                 {2'd0, in_first[EXP] && (hrt_txa_exp_data[CM_CD_FUNC_LO+:CM_FUNC_W] == f)} +
+                                 {2'd0, in_first[PST] && (pst_data[CM_PD_FUNC_LO+:CM_FUNC_W] == f)} +
+                                 {2'd0, in_first[REQ] && (atc_txa_req_data[CM_TD_FUNC_LO+:CM_FUNC_W] == f)};
       wire leave = tx_last && (out_func == f);
 
       always @(posedge clk or negedge rst_n) begin

@@ -2,17 +2,20 @@
 module cm_txa_arb (
     input  wire       clk,
     input  wire       rst_n,
-    input  wire [3:0] ready,      // head TLP whole, covered and in order
-    input  wire [3:0] expired,    // port holds an expired completion
-    input  wire       open,       // the TX stream can take a new TLP
+    input  wire [4:0] ready,        // head TLP whole, covered and in order
+    input  wire [4:0] expired,      // port holds an expired completion
+    input  wire       open,         // the TX stream can take a new TLP
+    input  wire       open_urgent,  // the granted TLP has not started
+    input  wire [2:0] open_port,    // port of that TLP
     output wire       grant,
-    output reg  [1:0] grant_port
+    output reg  [2:0] grant_port
 );
 
-  localparam PORTS = 4;
+  localparam PORTS = 5;
+  localparam EXP = 2;  // expired lane of the held-read tracker
 
-  // Ports 0 and 1 (rxd and hrt) share completion credits.
-  localparam [PORTS-1:0] CPL_PORTS = 4'b0011;
+  // Ports 0 to 2 (rxd, hrt, hrt_exp) share completion credits.
+  localparam [PORTS-1:0] CPL_PORTS = 5'b00111;
 
   // ELIGIBLE SET, REGISTERED
   // A grant changes its port's head and its type's consumed count one cycle
@@ -21,8 +24,8 @@ module cm_txa_arb (
   // which keeps the rotation fair. Only 1-beat TLPs see the bubble.
   reg [PORTS-1:0] ready_q;
   reg             last_valid_q;
-  reg [      1:0] last_port_q;
-  reg [      1:0] rr_q;
+  reg [      2:0] last_port_q;
+  reg [      2:0] rr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -33,17 +36,24 @@ module cm_txa_arb (
   end
 
   // PICK
-  wire    [PORTS-1:0] urgent = ready_q & expired;
-  wire    [PORTS-1:0] pool = (urgent != {PORTS{1'b0}}) ? urgent : ready_q;
-  reg                 found;
-  reg     [      1:0] index;
-  integer             step;
+  // The expired lane wins outright; expired completions still queued on the
+  // other completion port come next.
+  wire [PORTS-1:0] lane = {{(PORTS - EXP - 1) {1'b0}}, ready_q[EXP], {EXP{1'b0}}};
+  wire [PORTS-1:0] urgent = ready_q & expired;
+  wire    [PORTS-1:0] pool = (lane != {PORTS{1'b0}}) ? lane :
+                             (urgent != {PORTS{1'b0}}) ? urgent : ready_q;
+  wire any_urgent = (urgent != {PORTS{1'b0}}) || ready_q[EXP];
+  reg found;
+  reg [3:0] sum;
+  reg [2:0] index;
+  integer step;
 
   always @(*) begin
     found      = 1'b0;
     grant_port = rr_q;
     for (step = 1; step <= PORTS; step = step + 1) begin
-      index = rr_q + step[1:0];
+      sum   = {1'b0, rr_q} + step[3:0];
+      index = (sum >= PORTS) ? sum[2:0] - PORTS[2:0] : sum[2:0];
       if (!found && pool[index]) begin
         found      = 1'b1;
         grant_port = index;
@@ -55,7 +65,9 @@ module cm_txa_arb (
   wire same_type = CPL_PORTS[grant_port] && CPL_PORTS[last_port_q];
   wire stale = last_valid_q && (same_port || same_type);
 
-  assign grant = open && found && !stale;
+  // A TLP behind the granted one in its own port cannot pass it.
+  assign grant = found && !stale &&
+      (open || (open_urgent && any_urgent && grant_port != open_port));
 
   // ROTATION
   // Expired grants leave the pointer alone, so a burst of them does not give
@@ -63,14 +75,14 @@ module cm_txa_arb (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_valid_q <= 1'b0;
-      last_port_q  <= 2'd0;
-      rr_q         <= 2'd0;
+      last_port_q  <= 3'd0;
+      rr_q         <= 3'd0;
     end else begin
       last_valid_q <= grant;
       if (grant) begin
         last_port_q <= grant_port;
       end
-      if (grant && urgent == {PORTS{1'b0}}) begin
+      if (grant && !any_urgent) begin
         rr_q <= grant_port;
       end
     end

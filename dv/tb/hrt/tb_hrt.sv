@@ -75,6 +75,12 @@ module tb_hrt;
   logic         hrt_txa_sop;
   logic         hrt_txa_eop;
   logic [127:0] hrt_txa_data;
+  logic         hrt_txa_exp_valid;
+  logic         txa_hrt_exp_ready = 1'b0;
+  logic         hrt_txa_exp_sop;
+  logic         hrt_txa_exp_eop;
+  logic [127:0] hrt_txa_exp_data;
+  logic [ 32:0] hrt_pool_claim;
 
   logic [  7:0] sfe_src_state = 8'h55;
   logic         cnd_kat_ok = 1'b1;
@@ -127,6 +133,12 @@ module tb_hrt;
       .hrt_txa_sop         (hrt_txa_sop),
       .hrt_txa_eop         (hrt_txa_eop),
       .hrt_txa_data        (hrt_txa_data),
+      .hrt_txa_exp_valid   (hrt_txa_exp_valid),
+      .txa_hrt_exp_ready   (txa_hrt_exp_ready),
+      .hrt_txa_exp_sop     (hrt_txa_exp_sop),
+      .hrt_txa_exp_eop     (hrt_txa_exp_eop),
+      .hrt_txa_exp_data    (hrt_txa_exp_data),
+      .hrt_pool_claim      (hrt_pool_claim),
       .sfe_src_state       (sfe_src_state),
       .cnd_kat_ok          (cnd_kat_ok),
       .ctl_flr_busy        (ctl_flr_busy),
@@ -346,40 +358,70 @@ module tb_hrt;
   int total_busy = 0;
   int total_expired = 0;
 
-  logic [127:0] desc;
-  logic [31:0] dws[$];
-  longint sop_at;
-  bit in_packet = 0;
+  logic [127:0] desc_of[2];
+  logic [31:0] dws_of[2][$];
+  longint sop_of[2];
+  bit in_packet[2];
+  int n_lane = 0;
 
+  // Lane 0 is the main completion port and lane 1 the expired-read lane.
   always @(posedge clk) begin
+    logic         valid[2];
+    logic         sop  [2];
+    logic         eop  [2];
+    logic [127:0] data [2];
+    valid = '{hrt_txa_valid && txa_hrt_ready, hrt_txa_exp_valid && txa_hrt_exp_ready};
+    sop   = '{hrt_txa_sop, hrt_txa_exp_sop};
+    eop   = '{hrt_txa_eop, hrt_txa_exp_eop};
+    data  = '{hrt_txa_data, hrt_txa_exp_data};
     if (!rst_n) begin
       txa_hrt_ready <= 1'b0;
-      in_packet = 0;
+      txa_hrt_exp_ready <= 1'b0;
+      in_packet = '{0, 0};
       // Flops take their reset on the first edge, so cycle 0 is not judged.
-      if (cyc > 0 && hrt_txa_valid) fail("TX valid during reset");
+      if (cyc > 0 && (hrt_txa_valid || hrt_txa_exp_valid)) fail("TX valid during reset");
       if (cyc > 0 && hrt_pool_req_valid) fail("pool request during reset");
     end else begin
-      if (hrt_txa_valid && txa_hrt_ready) begin
-        if (hrt_txa_sop) begin
-          if (in_packet) fail("sop inside a packet");
-          in_packet = 1;
-          desc = hrt_txa_data;
-          sop_at = cyc;
-          dws = {};
-          if (hrt_txa_eop) fail("descriptor with eop");
-        end else begin
-          if (!in_packet) fail("payload beat outside a packet");
-          for (int i = 0; i < 4; i++) dws.push_back(hrt_txa_data[32*i+:32]);
-          if (hrt_txa_eop) begin
-            if (verbose) $display("[%0d] cpl desc %h payload %p", cyc, desc, dws);
-            in_packet = 0;
-            check_completion();
+      for (int lane = 0; lane < 2; lane++) begin
+        if (valid[lane]) begin
+          if (sop[lane]) begin
+            if (in_packet[lane]) fail("sop inside a packet");
+            in_packet[lane] = 1;
+            desc_of[lane] = data[lane];
+            sop_of[lane] = cyc;
+            dws_of[lane] = {};
+            if (eop[lane]) fail("descriptor with eop");
+          end else begin
+            if (!in_packet[lane]) fail("payload beat outside a packet");
+            for (int i = 0; i < 4; i++) dws_of[lane].push_back(data[lane][32*i+:32]);
+            if (eop[lane]) begin
+              if (verbose)
+                $display(
+                    "[%0d] lane %0d cpl desc %h payload %p", cyc, lane, desc_of[lane], dws_of[lane]
+                );
+              in_packet[lane] = 0;
+              desc = desc_of[lane];
+              dws = dws_of[lane];
+              sop_at = sop_of[lane];
+              if (lane == 1) begin
+                n_lane++;
+                if (!desc[CD_EXPIRED] || dws[0][7:0] != 0)
+                  fail($sformatf(
+                       "expired lane sent tag %0d with header %h", desc[CD_TAG+:10], dws[0]));
+              end
+              check_completion();
+            end
           end
         end
       end
       txa_hrt_ready <= ($urandom_range(99) < tx_ready_pct);
+      txa_hrt_exp_ready <= ($urandom_range(99) < tx_ready_pct);
     end
   end
+
+  logic [127:0] desc;
+  logic [31:0] dws[$];
+  longint sop_at;
 
   function automatic bit health_seen(input longint from, input longint upto, input logic [8:0] v);
     for (longint t = from; t <= upto; t++) begin
@@ -860,8 +902,9 @@ module tb_hrt;
       default: fail({"unknown test ", test_name});
     endcase
     $display(
-        "tb_hrt %s: %0d reads, %0d completions (%0d busy, %0d expired, %0d reset), %0d words, %0d grants matched, longest %0d cycles",
-        test_name, accepted, n_cpl, n_busy, n_expired, n_reset, n_words, n_matched, max_latency);
+        "tb_hrt %s: %0d reads, %0d completions (%0d busy, %0d expired, %0d on the expired lane, %0d reset), %0d words, %0d grants matched, longest %0d cycles",
+        test_name, accepted, n_cpl, n_busy, n_expired, n_lane, n_reset, n_words, n_matched,
+        max_latency);
     if (errors > 0) $fatal(1, "tb_hrt %s: %0d errors", test_name, errors);
     if (n_cpl == 0) $fatal(1, "tb_hrt %s: no completion checked", test_name);
     $display("tb_hrt %s: PASS", test_name);

@@ -33,34 +33,44 @@ module tb_pool;
   logic         pool_hrt_word_bad;
   logic [ 32:0] pool_hrt_nonempty;
   logic [ 32:0] hrt_pool_wait = '0;
-  logic         hrt_pool_act_valid = 0;
-  logic [  5:0] hrt_pool_act_func = '0;
-  logic         dma_pool_req_valid = 0;
-  logic         pool_dma_req_ready;
-  logic [  5:0] dma_pool_req_func = '0;
-  logic         pool_dma_gnt_valid;
-  logic         pool_dma_gnt_ok;
-  logic         pool_dma_word_valid;
-  logic [ 31:0] pool_dma_word_data;
-  logic         pool_dma_word_bad;
-  logic [ 32:0] pool_dma_avail;
-  logic [ 32:0] dma_pool_ring_on = '0;
-  logic         rb_valid = 0;
-  logic         rb_write = 0;
-  logic [  5:0] rb_func = '0;
-  logic [ 15:0] rb_addr = '0;
-  logic [ 31:0] rb_wdata = '0;
-  logic [  3:0] rb_be = '0;
-  logic         pool_rb_hit;
-  logic [ 31:0] pool_rb_rdata;
-  logic [ 32:0] ctl_flr_busy = '0;
-  logic [ 32:0] pool_flr_done;
-  logic         pool_ctl_ded_valid;
-  logic [  5:0] pool_ctl_ded_func;
+  logic [ 32:0] claim_extra = '0;  // claims of reads served at once
+  logic [ 32:0] wait_q = '0;
+  wire  [ 32:0] hrt_pool_claim = wait_q | claim_extra;
+
+  // Tests change hrt_pool_wait at any point of a cycle; the pool sees it from
+  // the next falling edge, as it would a flop output.
+  always @(negedge clk) wait_q <= hrt_pool_wait;
+  logic        hrt_pool_act_valid = 0;
+  logic [ 5:0] hrt_pool_act_func = '0;
+  logic        dma_pool_req_valid = 0;
+  logic        pool_dma_req_ready;
+  logic [ 5:0] dma_pool_req_func = '0;
+  logic        pool_dma_gnt_valid;
+  logic        pool_dma_gnt_ok;
+  logic        pool_dma_word_valid;
+  logic [31:0] pool_dma_word_data;
+  logic        pool_dma_word_bad;
+  logic [32:0] pool_dma_avail;
+  logic [32:0] dma_pool_ring_on = '0;
+  logic        rb_valid = 0;
+  logic        rb_write = 0;
+  logic [ 5:0] rb_func = '0;
+  logic [15:0] rb_addr = '0;
+  logic [31:0] rb_wdata = '0;
+  logic [ 3:0] rb_be = '0;
+  logic        pool_rb_hit;
+  logic [31:0] pool_rb_rdata;
+  logic [32:0] ctl_flr_busy = '0;
+  logic [32:0] pool_flr_done;
+  logic        pool_ctl_ded_valid;
+  logic [ 5:0] pool_ctl_ded_func;
 
   always #1 clk = ~clk;
 
-  cm_pool dut (.*);
+  cm_pool dut (
+      .hrt_pool_wait(wait_q),
+      .*
+  );
 
   // REFERENCE MODEL STATE
   int unsigned pool_q[NFUNC][$];  // words a take can get, oldest first
@@ -398,10 +408,10 @@ module tb_pool;
     dma_pool_req_func  = f;
     do @(posedge clk); while (!pool_dma_req_ready);
     level_accept = pool_q[f].size();
-    waited = hrt_pool_wait[f];
+    waited = hrt_pool_claim[f];
     @(negedge clk);
     dma_pool_req_valid = 0;
-    waited |= hrt_pool_wait[f];
+    waited |= hrt_pool_claim[f];
     while (!pool_dma_gnt_valid) @(posedge clk);
     ok = pool_dma_gnt_ok;
     if (ok) granted_to[f] += 16;
@@ -910,6 +920,123 @@ module tb_pool;
     end
   endtask
 
+  // RING TAKE AGAINST A HELD-READ CLAIM
+  // A modelled tracker decides to serve a 15-word read at every offset from
+  // three cycles before to six cycles after a ring request, on the level it
+  // registered a cycle earlier, and raises its claim a cycle after deciding.
+  // The read must get every word that level promised, in both orders.
+  logic [9:0] tracker_level_q;
+  int race_func = 4;
+
+  always @(posedge clk) tracker_level_q <= pool_hrt_level[race_func*10+:10];
+
+  task automatic race_fill(int f, int words);
+    int granted;
+    @(negedge clk);
+    hrt_pool_wait[f] = 1;
+    source_on = 1;
+    wait_level(f, words, 20000);
+    @(negedge clk);
+    source_on = 0;
+    hrt_pool_wait[f] = 0;
+    repeat (300) @(posedge clk);
+    while (pool_q[f].size() > words) begin
+      int extra = pool_q[f].size() - words;
+      hrt_take(f, extra > 15 ? 15 : extra, granted);
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic test_ring_race();
+    int f = race_func;
+    int ring_refused = 0;
+    int ring_first = 0;
+    int read_first = 0;
+    for (int offset = -3; offset <= 6; offset++) begin
+      int seen;
+      int promised;
+      int granted = -1;
+      bit ok;
+      bit ring_done = 0;
+      bit read_done = 0;
+      bit decided = 0;
+      race_fill(f, 24);
+      fork
+        // ring engine
+        begin
+          repeat (3) @(posedge clk);
+          @(negedge clk);
+          dma_pool_req_valid = 1;
+          dma_pool_req_func  = f;
+          do @(posedge clk); while (!pool_dma_req_ready);
+          @(negedge clk);
+          dma_pool_req_valid = 0;
+          while (!pool_dma_gnt_valid) @(posedge clk);
+          ok = pool_dma_gnt_ok;
+          ring_done = 1;
+          if (!read_done) ring_first++;
+        end
+        // tracker
+        begin
+          repeat (3 + offset) @(posedge clk);
+          #0.1 seen = tracker_level_q;
+          promised = (seen < 15) ? seen : 15;
+          decided  = 1;
+          if (seen != 0) begin
+            @(negedge clk);
+            @(negedge clk);
+            claim_extra[f]     = 1;
+            hrt_pool_req_valid = 1;
+            hrt_pool_req_func  = f;
+            hrt_pool_req_words = 15;
+            do @(posedge clk); while (!pool_hrt_req_ready);
+            @(negedge clk);
+            hrt_pool_req_valid = 0;
+            while (!pool_hrt_gnt_valid) @(posedge clk);
+            granted   = pool_hrt_gnt_words;
+            read_done = 1;
+            if (!ring_done) read_first++;
+            repeat (2) @(posedge clk);
+            @(negedge clk);
+            claim_extra[f] = 0;
+          end
+        end
+        // grants into the word model, in the order the pool made them
+        begin
+          while (!ring_done || !decided || (seen != 0 && !read_done)) begin
+            @(posedge clk);
+            if (pool_dma_gnt_valid && pool_dma_gnt_ok)
+              for (int i = 0; i < 16; i++) begin
+                dma_expect.push_back(pool_q[f].pop_front());
+                dma_expect_func.push_back(f);
+              end
+            if (pool_hrt_gnt_valid)
+              for (int i = 0; i < pool_hrt_gnt_words; i++) begin
+                hrt_expect.push_back(pool_q[f].pop_front());
+                hrt_expect_func.push_back(f);
+              end
+          end
+        end
+      join
+      ring_refused += !ok;
+      checks++;
+      if (seen != 0 && granted < promised)
+        fail($sformatf(
+             "offset %0d: read promised %0d words got %0d (ring %s)",
+             offset,
+             promised,
+             granted,
+             ok ? "granted" : "refused"
+             ));
+      $display("ring_race: offset %0d, level seen %0d, read granted %0d, ring %s", offset, seen,
+               granted, ok ? "granted" : "refused");
+      drain_streams();
+    end
+    checks++;
+    if (ring_refused == 0 || ring_refused == 10)
+      fail($sformatf("ring refused at %0d of 10 offsets, so no race was run", ring_refused));
+  endtask
+
   task automatic test_flr_pair();
     int f = 6;
     int other = 25;
@@ -1049,6 +1176,7 @@ module tb_pool;
       "lapse": test_lapse();
       "ring_cap": test_ring_cap();
       "flr_pair": test_flr_pair();
+      "ring_race": test_ring_race();
       "reset": test_reset();
       default: fail({"unknown test ", test_name});
     endcase

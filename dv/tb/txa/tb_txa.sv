@@ -34,11 +34,14 @@ module tb_txa;
   `include "cm_tlp.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam PORTS = 4;
+  localparam PORTS = 5;
   localparam RXD = 0;
   localparam HRT = 1;
   localparam PST = 2;
   localparam NPR = 3;
+  localparam EXP = 4;  // expired lane of the tracker
+
+  localparam int CPL_PORTS[3] = '{RXD, HRT, EXP};
 
   localparam TYPES = 3;
   localparam CT_P = 0;
@@ -114,16 +117,31 @@ module tb_txa;
       .hrt_txa_sop(p_sop[HRT]),
       .hrt_txa_eop(p_eop[HRT]),
       .hrt_txa_data(p_data[HRT]),
-      .pst_txa_valid(p_valid[PST]),
-      .txa_pst_ready(p_ready[PST]),
-      .pst_txa_sop(p_sop[PST]),
-      .pst_txa_eop(p_eop[PST]),
-      .pst_txa_data(p_data[PST]),
-      .npr_txa_valid(p_valid[NPR]),
-      .txa_npr_ready(p_ready[NPR]),
-      .npr_txa_sop(p_sop[NPR]),
-      .npr_txa_eop(p_eop[NPR]),
-      .npr_txa_data(p_data[NPR]),
+      .hrt_txa_exp_valid(p_valid[EXP]),
+      .txa_hrt_exp_ready(p_ready[EXP]),
+      .hrt_txa_exp_sop(p_sop[EXP]),
+      .hrt_txa_exp_eop(p_eop[EXP]),
+      .hrt_txa_exp_data(p_data[EXP]),
+      .dma_txa_valid(p_valid[PST]),
+      .txa_dma_ready(p_ready[PST]),
+      .dma_txa_sop(p_sop[PST]),
+      .dma_txa_eop(p_eop[PST]),
+      .dma_txa_data(p_data[PST]),
+      .msix_txa_valid(1'b0),
+      .txa_msix_ready(),
+      .msix_txa_sop(1'b0),
+      .msix_txa_eop(1'b0),
+      .msix_txa_data(128'd0),
+      .atc_txa_inv_valid(1'b0),
+      .txa_atc_inv_ready(),
+      .atc_txa_inv_sop(1'b0),
+      .atc_txa_inv_eop(1'b0),
+      .atc_txa_inv_data(128'd0),
+      .atc_txa_req_valid(p_valid[NPR]),
+      .txa_atc_req_ready(p_ready[NPR]),
+      .atc_txa_req_sop(p_sop[NPR]),
+      .atc_txa_req_eop(p_eop[NPR]),
+      .atc_txa_req_data(p_data[NPR]),
       .ctl_rid(ctl_rid),
       .txa_ctl_pending(txa_ctl_pending)
   );
@@ -155,6 +173,7 @@ module tb_txa;
   txa_tlp        queue_hrt         [       $];
   txa_tlp        queue_pst         [       $];
   txa_tlp        queue_npr         [       $];
+  txa_tlp        queue_exp         [       $];
 
   int            posted_taken;
   int            posted_started;
@@ -217,6 +236,7 @@ module tb_txa;
       RXD: return queue_rxd.size();
       HRT: return queue_hrt.size();
       PST: return queue_pst.size();
+      EXP: return queue_exp.size();
       default: return queue_npr.size();
     endcase
   endfunction
@@ -226,6 +246,7 @@ module tb_txa;
       RXD: return queue_rxd[index];
       HRT: return queue_hrt[index];
       PST: return queue_pst[index];
+      EXP: return queue_exp[index];
       default: return queue_npr[index];
     endcase
   endfunction
@@ -235,6 +256,7 @@ module tb_txa;
       RXD: queue_rxd.push_back(t);
       HRT: queue_hrt.push_back(t);
       PST: queue_pst.push_back(t);
+      EXP: queue_exp.push_back(t);
       default: queue_npr.push_back(t);
     endcase
   endfunction
@@ -244,6 +266,7 @@ module tb_txa;
       RXD: queue_rxd.delete(index);
       HRT: queue_hrt.delete(index);
       PST: queue_pst.delete(index);
+      EXP: queue_exp.delete(index);
       default: queue_npr.delete(index);
     endcase
   endfunction
@@ -267,7 +290,7 @@ module tb_txa;
     t.serial = serial++;
     t.func   = pick(0, CM_NFUNC - 1);
     case (port)
-      RXD, HRT: begin
+      RXD, HRT, EXP: begin
         t.req_id = 16'($urandom);
         t.tag = 10'($urandom);
         t.tc = 3'($urandom);
@@ -282,6 +305,10 @@ module tb_txa;
             t.len = pick(1, 2);
             t.status = CM_CPL_SC;
           end
+        end else if (port == EXP) begin
+          t.len = pick(2, 16);
+          t.status = CM_CPL_SC;
+          t.expired = 1;
         end else begin
           t.len = stream ? pick(1, 16) : pick(tight ? 1 : 0, 16);
           t.status = (t.len == 0) ? CM_CPL_UR : CM_CPL_SC;
@@ -369,7 +396,7 @@ module tb_txa;
     bit [2:0] fmt_want;
     int rid = rid_table[t.func];
     if (dw0[17:14] != 4'd0) return "LN, TH, TD or EP set";
-    if (t.port == RXD || t.port == HRT) begin
+    if (t.port == RXD || t.port == HRT || t.port == EXP) begin
       fmt_want = (t.len != 0) ? 3'b010 : 3'b000;
       if (fmt != fmt_want || typ != 5'b01010) return "Cpl Fmt/Type";
       if ({dw0[23], dw0[19], dw2[15:8]} != t.tag) return "completion tag";
@@ -463,6 +490,7 @@ module tb_txa;
     queue_hrt.delete();
     queue_pst.delete();
     queue_npr.delete();
+    queue_exp.delete();
     release_at.delete();
     release_type.delete();
     release_d.delete();
@@ -513,11 +541,11 @@ module tb_txa;
     // match the header to a TLP taken on a port
     if (fmt_type[4:0] == 5'b01010) begin
       if (queue_rxd.size() > 0) why = {"rxd head: ", header_error(queue_rxd[0], h)};
-      for (int p = RXD; p <= HRT && found < 0; p++) begin
-        for (int i = 0; i < qsize(p) && found < 0; i++) begin
-          if (header_error(qget(p, i), h) == "") begin
+      foreach (CPL_PORTS[c]) begin
+        for (int i = 0; i < qsize(CPL_PORTS[c]) && found < 0; i++) begin
+          if (header_error(qget(CPL_PORTS[c], i), h) == "") begin
             found = i;
-            found_port = p;
+            found_port = CPL_PORTS[c];
           end
         end
       end
@@ -785,7 +813,7 @@ module tb_txa;
     beat_pct = 85;
     expired_pct = 5;
     burst_gap = 0;
-    rate_pct = '{30, 30, 30, 20};
+    rate_pct = '{30, 30, 30, 20, 3};
     case (test)
       "random": ;
       "reset":  with_resets = 1;
@@ -794,7 +822,7 @@ module tb_txa;
         expired_pct = 90;
         burst_gap = 400;
         wide = 1;
-        rate_pct = '{60, 100, 60, 40};
+        rate_pct = '{60, 100, 60, 40, 20};
         ready_pct = 60;
       end
       "stream": begin
@@ -802,7 +830,7 @@ module tb_txa;
         ready_pct = 100;
         beat_pct = 100;
         expired_pct = 0;
-        rate_pct = '{100, 100, 100, 100};
+        rate_pct = '{100, 100, 100, 100, 5};
       end
       default:  $fatal(1, "unknown test %s", test);
     endcase
@@ -841,15 +869,17 @@ module tb_txa;
         PST
     ) + qsize(
         NPR
+    ) + qsize(
+        EXP
     )) != 0 || tx_cur != null || p_valid != '0 || p_cur[0] != null || p_cur[1] != null ||
-        p_cur[2] != null || p_cur[3] != null) begin
+        p_cur[2] != null || p_cur[3] != null || p_cur[4] != null) begin
       @(posedge clk);
     end
     repeat (4) @(posedge clk);
     if (txa_ctl_pending != '0) fail("pending flags left after the queues drained");
 
-    $display("tb_txa %s: TLPs rxd %0d hrt %0d pst %0d npr %0d, %0d beats", test, n_tlp[RXD],
-             n_tlp[HRT], n_tlp[PST], n_tlp[NPR], n_beats);
+    $display("tb_txa %s: TLPs rxd %0d hrt %0d pst %0d npr %0d exp %0d, %0d beats", test,
+             n_tlp[RXD], n_tlp[HRT], n_tlp[PST], n_tlp[NPR], n_tlp[EXP], n_beats);
     $display("tb_txa %s: %0d expired completions, %0d register completions ordered,", test,
              n_expired, n_order_rxd);
     $display("tb_txa %s: %0d credit checks, %0d pending checks, %0d heads due, %0d expired due,",
@@ -858,7 +888,8 @@ module tb_txa;
              test, max_passed, n_resets, n_reset_checks);
     if (stream)
       $display("tb_txa %s: %0d saturated cycles all carried a beat", test, n_stream_cycles);
-    if (n_tlp[RXD] == 0 || n_tlp[HRT] == 0 || n_tlp[PST] == 0 || n_tlp[NPR] == 0) begin
+    if (n_tlp[RXD] == 0 || n_tlp[HRT] == 0 || n_tlp[PST] == 0 || n_tlp[NPR] == 0 ||
+        n_tlp[EXP] == 0) begin
       fail("a port sent nothing");
     end
     if (errors != 0) $fatal(1, "tb_txa %s: FAILED with %0d errors", test, errors);

@@ -25,3 +25,15 @@ txa_reset.files := $(TXA_FILES)
 txa_reset.top := tb_txa
 txa_reset.args := +TEST=reset +CYCLES=20000
 txa_reset.random_init := cm_txa
+
+PMUX_FILES := rtl/txa.f dv/tb/txa/pmux.f
+
+TESTS += pmux_random
+pmux_random.files := $(PMUX_FILES)
+pmux_random.top := tb_txa_pmux
+pmux_random.args := +TEST=random
+
+TESTS += pmux_busy
+pmux_busy.files := $(PMUX_FILES)
+pmux_busy.top := tb_txa_pmux
+pmux_busy.args := +TEST=busy

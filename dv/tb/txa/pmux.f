@@ -1,0 +1,1 @@
+tb_txa_pmux.sv

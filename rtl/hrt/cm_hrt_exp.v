@@ -1,0 +1,153 @@
+// Expired-read lane: completions of reads that expired on an empty pool, straight to the TX arbiter.
+module cm_hrt_exp (
+    input wire clk,
+    input wire rst_n,
+
+    // PICKED ENTRIES
+    input  wire        push,
+    input  wire [ 5:0] push_func,
+    input  wire [55:0] push_meta,   // rid, tag, tc, attr, la, bc, len
+    input  wire        push_reset,
+    output wire        full,
+
+    // HEALTH
+    input wire [7:0] sfe_src_state,
+    input wire       cnd_kat_ok,
+
+    // TX ARBITER
+    output wire         hrt_txa_exp_valid,
+    input  wire         txa_hrt_exp_ready,
+    output wire         hrt_txa_exp_sop,
+    output wire         hrt_txa_exp_eop,
+    output wire [127:0] hrt_txa_exp_data,
+
+    // COMPLETION SENT
+    output wire       done_valid,
+    output wire [5:0] done_func
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include files hold more fields than one module uses.
+  `include "cm_defs.vh"
+  `include "cm_tlp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam META_W = 56;
+  localparam ENTRY_W = CM_FUNC_W + META_W + 1;
+
+  // PICK STAGE
+  wire               lane_empty;
+  wire [ENTRY_W-1:0] lane_head;
+  wire               lane_pop;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Fill count not needed.
+  cm_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(2),
+      .AW   (1)
+  ) u_lane_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data({push_func, push_meta, push_reset}),
+      .pop      (lane_pop),
+      .pop_data (lane_head),
+      .full     (full),
+      .empty    (lane_empty),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire [CM_FUNC_W-1:0] head_func = lane_head[ENTRY_W-1-:CM_FUNC_W];
+  wire [         15:0] head_rid = lane_head[56:41];
+  wire [          9:0] head_tag = lane_head[40:31];
+  wire [          2:0] head_tc = lane_head[30:28];
+  wire [          2:0] head_attr = lane_head[27:25];
+  wire [          6:0] head_la = lane_head[24:18];
+  wire [         11:0] head_bc = lane_head[17:6];
+  wire [          4:0] head_len = lane_head[5:1];
+  wire                 head_reset = lane_head[0];
+
+  // DESCRIPTOR
+  reg  [CM_BEAT_W-1:0] desc;
+
+  always @(*) begin
+    desc = {CM_BEAT_W{1'b0}};
+    desc[CM_CD_FUNC_LO+:6] = head_func;
+    desc[CM_CD_RID_LO+:16] = head_rid;
+    desc[CM_CD_TAG_LO+:10] = head_tag;
+    desc[CM_CD_TC_LO+:3] = head_tc;
+    desc[CM_CD_ATTR_LO+:3] = head_attr;
+    desc[CM_CD_STATUS_LO+:3] = CM_CPL_SC;
+    desc[CM_CD_LA_LO+:7] = head_la;
+    desc[CM_CD_BC_LO+:12] = head_bc;
+    desc[CM_CD_LEN_LO+:5] = head_len;
+    desc[CM_CD_EXPIRED] = 1'b1;
+  end
+
+  // PAYLOAD HEADER
+  wire [CM_DW_W-1:0] payload_hdr;
+
+  assign payload_hdr[CM_EH_BYTES_LO+:8] = 8'd0;
+  assign payload_hdr[CM_EH_STATE_LO+:8] = sfe_src_state;
+  assign payload_hdr[CM_EH_BUSY] = 1'b0;
+  assign payload_hdr[CM_EH_EXPIRED] = 1'b1;
+  assign payload_hdr[CM_EH_RESET] = head_reset;
+  assign payload_hdr[CM_EH_CND_OK] = cnd_kat_ok;
+  assign payload_hdr[CM_DW_W-1:CM_EH_CND_OK+1] = {(CM_DW_W - CM_EH_CND_OK - 1) {1'b0}};
+
+  // OUTPUT BEATS
+  // Beat 0 is the descriptor and beat 1 carries the payload header. The rest
+  // of the payload is zero fill.
+  reg  [          2:0] beat_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the beat count bits of the rounded length are used.
+  wire [          5:0] len_round = {1'b0, head_len} + 6'd3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [          2:0] last_beat = len_round[4:2];
+
+  reg                  out_valid_q;
+  reg                  out_sop_q;
+  reg                  out_eop_q;
+  reg  [CM_BEAT_W-1:0] out_data_q;
+  reg  [CM_FUNC_W-1:0] out_func_q;
+
+  wire                 out_load = ~lane_empty & (~out_valid_q | txa_hrt_exp_ready);
+  wire                 load_last = (beat_q == last_beat);
+
+  assign lane_pop = out_load & load_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q      <= 3'd0;
+      out_valid_q <= 1'b0;
+      out_sop_q   <= 1'b0;
+      out_eop_q   <= 1'b0;
+      out_data_q  <= {CM_BEAT_W{1'b0}};
+      out_func_q  <= {CM_FUNC_W{1'b0}};
+    end else if (out_load) begin
+      case (beat_q)
+        3'd0: out_data_q <= desc;
+        3'd1: out_data_q <= {{(CM_BEAT_W - CM_DW_W) {1'b0}}, payload_hdr};
+        default: out_data_q <= {CM_BEAT_W{1'b0}};
+      endcase
+      beat_q      <= load_last ? 3'd0 : beat_q + 3'd1;
+      out_valid_q <= 1'b1;
+      out_sop_q   <= (beat_q == 3'd0);
+      out_eop_q   <= load_last;
+      out_func_q  <= head_func;
+    end else if (txa_hrt_exp_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign hrt_txa_exp_valid = out_valid_q;
+  assign hrt_txa_exp_sop   = out_sop_q;
+  assign hrt_txa_exp_eop   = out_eop_q;
+  assign hrt_txa_exp_data  = out_data_q;
+
+  assign done_valid        = out_valid_q & txa_hrt_exp_ready & out_eop_q;
+  assign done_func         = out_func_q;
+
+endmodule

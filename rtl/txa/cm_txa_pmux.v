@@ -1,0 +1,84 @@
+// Merge of the three posted producers into the posted port, one whole TLP at a time.
+module cm_txa_pmux (
+    input wire clk,
+    input wire rst_n,
+
+    // PRODUCERS
+    input  wire [  2:0] in_valid,
+    output wire [  2:0] in_ready,
+    input  wire [  2:0] in_sop,
+    input  wire [  2:0] in_eop,
+    input  wire [383:0] in_data,
+
+    // POSTED PORT
+    output wire         out_valid,
+    input  wire         out_ready,
+    output wire         out_sop,
+    output wire         out_eop,
+    output wire [127:0] out_data
+);
+
+  localparam PRODUCERS = 3;
+  localparam BEAT_W = 128;
+
+  // LOCK
+  // A producer keeps the port from its first beat to its last, so TLPs never
+  // interleave in the posted queue.
+  reg           locked_q;
+  reg     [1:0] lock_index_q;
+  reg     [1:0] last_index_q;
+
+  // ROUND ROBIN PICK
+  // Only between TLPs; the producer after the last one served comes first.
+  reg     [1:0] pick;
+  reg           pick_found;
+  reg     [2:0] sum;
+  reg     [1:0] candidate;
+  integer       step;
+
+  always @(*) begin
+    pick       = last_index_q;
+    pick_found = 1'b0;
+    for (step = 1; step <= PRODUCERS; step = step + 1) begin
+      sum       = {1'b0, last_index_q} + step[2:0];
+      candidate = (sum >= PRODUCERS) ? sum[1:0] - PRODUCERS[1:0] : sum[1:0];
+      if (!pick_found && in_valid[candidate]) begin
+        pick_found = 1'b1;
+        pick       = candidate;
+      end
+    end
+  end
+
+  wire [1:0] select = locked_q ? lock_index_q : pick;
+  wire       select_valid = locked_q ? in_valid[lock_index_q] : pick_found;
+  wire       accept = select_valid && out_ready;
+
+  // BEATS STRAIGHT THROUGH
+  assign out_valid = select_valid;
+  assign out_sop   = in_sop[select];
+  assign out_eop   = in_eop[select];
+  assign out_data  = in_data[select*BEAT_W+:BEAT_W];
+
+  genvar p;
+  generate
+    for (p = 0; p < PRODUCERS; p = p + 1) begin : g_ready
+      assign in_ready[p] = out_ready && select_valid && (select == p);
+    end
+  endgenerate
+
+  // LOCK AND POINTER UPDATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q     <= 1'b0;
+      lock_index_q <= 2'd0;
+      last_index_q <= PRODUCERS[1:0] - 2'd1;
+    end else if (accept) begin
+      locked_q     <= !out_eop;
+      lock_index_q <= select;
+      if (out_eop) begin
+        last_index_q <= select;
+      end
+    end
+  end
+
+endmodule
