@@ -1,0 +1,235 @@
+// Invalidate queue, pending ITags, the clear, the drain and the completions.
+module cm_atc_inval (
+    input wire clk,
+    input wire rst_n,
+
+    // invalidate request from RX
+    input wire        inv_valid,
+    input wire [ 5:0] inv_func,
+    input wire [ 4:0] inv_itag,
+    input wire [15:0] inv_rid,
+    input wire [51:0] inv_page,
+    input wire [51:0] inv_mask,
+
+    // drain
+    input wire [7:0] seq_next,
+    input wire [7:0] oldest,
+
+    // clear
+    output wire        clr_valid,
+    output reg  [ 5:0] clr_func,
+    output reg  [51:0] clr_page,
+    output reg  [51:0] clr_mask,
+
+    // invalidate completions to the TX arbiter
+    output reg          cpl_valid,
+    input  wire         cpl_ready,
+    output wire [127:0] cpl_data,
+
+    output wire ev_inval,
+    output wire ev_sweep
+);
+
+  // The shared include files hold more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  `include "cm_tlp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NF = CM_NFUNC;
+  localparam NT = CM_NITAG;
+  localparam PW = CM_PAGE_W;
+  localparam SW = CM_WSEQ_W;
+  localparam QW = 6 + 5 + 16 + 2 * PW;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_CLEAR = 3'd1;
+  localparam [2:0] ST_RECORD = 3'd2;
+  localparam [2:0] ST_DRAIN = 3'd3;
+  localparam [2:0] ST_SEND = 3'd4;
+
+  // QUEUE
+  wire          queue_full;
+  wire          queue_empty;
+  wire [QW-1:0] queue_head;
+  wire          queue_push = inv_valid && !queue_full;
+  wire          queue_pop;
+
+  cm_fifo #(
+      .WIDTH(QW),
+      .DEPTH(CM_INVQ_DEPTH),
+      .AW   (2)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (queue_push),
+      .push_data({inv_func, inv_itag, inv_rid, inv_page, inv_mask}),
+      .pop      (queue_pop),
+      .pop_data (queue_head),
+      .full     (queue_full),
+      .empty    (queue_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  wire    [   5:0] head_func = queue_head[QW-1-:6];
+  wire    [   4:0] head_itag = queue_head[QW-7-:5];
+  wire    [  15:0] head_rid = queue_head[QW-12-:16];
+  wire    [PW-1:0] head_page = queue_head[2*PW-1:PW];
+  wire    [PW-1:0] head_mask = queue_head[PW-1:0];
+
+  // PENDING ITAGS AND REQUESTER IDS
+  reg     [NT-1:0] pending_q                         [0:NF-1];
+  reg     [  15:0] rid_q                             [0:NF-1];  // latest invalidate
+  reg     [NF-1:0] any_pending;
+  integer          f;
+
+  always @(*) begin
+    for (f = 0; f < NF; f = f + 1) begin
+      any_pending[f] = |pending_q[f];
+    end
+  end
+
+  wire [NF-1:0] sweep_first = any_pending & ~(any_pending - 1'b1);
+  reg  [   5:0] sweep_func;
+  reg  [NT-1:0] sweep_tags;
+  reg  [  15:0] sweep_rid;
+
+  always @(*) begin
+    sweep_func = 6'd0;
+    sweep_tags = {NT{1'b0}};
+    sweep_rid  = 16'd0;
+    for (f = 0; f < NF; f = f + 1) begin
+      if (sweep_first[f]) begin
+        sweep_func = f[5:0];
+        sweep_tags = pending_q[f];
+        sweep_rid  = rid_q[f];
+      end
+    end
+  end
+
+  // ENGINE
+  reg [2:0] state_q;
+  reg [NT-1:0] tags_q;  // ITags still to complete
+  reg [15:0] dest_q;
+  reg [SW-1:0] record_q;
+  reg [NT-1:0] cpl_itag_q;
+
+  wire idle = state_q == ST_IDLE;
+  wire start_queue = idle && !queue_empty;
+  wire start_sweep = idle && queue_empty && (|any_pending);
+  wire [SW-1:0] drain_gap = oldest - record_q;
+  wire drained = (state_q == ST_DRAIN) && !drain_gap[SW-1];
+  wire cpl_take = cpl_valid && cpl_ready;
+  wire [NT-1:0] tags_first = tags_q & ~(tags_q - 1'b1);
+
+  assign queue_pop = start_queue;
+  assign clr_valid = state_q == ST_CLEAR;
+  assign ev_inval  = cpl_take;
+  assign ev_sweep  = start_sweep;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= ST_IDLE;
+      tags_q     <= {NT{1'b0}};
+      dest_q     <= 16'd0;
+      record_q   <= {SW{1'b0}};
+      clr_func   <= 6'd0;
+      clr_page   <= {PW{1'b0}};
+      clr_mask   <= {PW{1'b0}};
+      cpl_valid  <= 1'b0;
+      cpl_itag_q <= {NT{1'b0}};
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (start_queue) begin
+            state_q  <= ST_CLEAR;
+            tags_q   <= {{(NT - 1) {1'b0}}, 1'b1} << head_itag;
+            dest_q   <= head_rid;
+            clr_func <= head_func;
+            clr_page <= head_page;
+            clr_mask <= head_mask;
+          end else if (start_sweep) begin
+            state_q  <= ST_CLEAR;
+            tags_q   <= sweep_tags;
+            dest_q   <= sweep_rid;
+            clr_func <= sweep_func;
+            clr_page <= {PW{1'b0}};
+            clr_mask <= {PW{1'b1}};
+          end
+        end
+
+        // Clear and stale marking take this one cycle. The next number to
+        // give is read in the cycle after, once a final lookup numbered in
+        // the clear cycle has counted.
+        ST_CLEAR: begin
+          state_q <= ST_RECORD;
+        end
+
+        ST_RECORD: begin
+          state_q  <= ST_DRAIN;
+          record_q <= seq_next;
+        end
+
+        ST_DRAIN: begin
+          if (drained) begin
+            state_q    <= ST_SEND;
+            cpl_valid  <= 1'b1;
+            cpl_itag_q <= tags_first;
+            tags_q     <= tags_q & ~tags_first;
+          end
+        end
+
+        default: begin
+          if (cpl_take) begin
+            if (|tags_q) begin
+              cpl_itag_q <= tags_first;
+              tags_q     <= tags_q & ~tags_first;
+            end else begin
+              state_q   <= ST_IDLE;
+              cpl_valid <= 1'b0;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // PENDING UPDATE
+  // A full queue turns the request into a pending bit, and a sweep clears
+  // only the bits it snapshots, so a bit set in its start cycle stays.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (f = 0; f < NF; f = f + 1) begin
+        pending_q[f] <= {NT{1'b0}};
+        rid_q[f]     <= 16'd0;
+      end
+    end else begin
+      for (f = 0; f < NF; f = f + 1) begin
+        if (start_sweep && sweep_first[f]) begin
+          pending_q[f] <= {NT{1'b0}};
+        end
+        if (inv_valid && queue_full && (inv_func == f[5:0])) begin
+          pending_q[f] <= (start_sweep && sweep_first[f] ? {NT{1'b0}} : pending_q[f])
+              | ({{(NT - 1) {1'b0}}, 1'b1} << inv_itag);
+        end
+        if (inv_valid && (inv_func == f[5:0])) begin
+          rid_q[f] <= inv_rid;
+        end
+      end
+    end
+  end
+
+  // COMPLETION DESCRIPTOR
+  assign cpl_data = {
+    cpl_itag_q,
+    {(CM_PD_ITAG_LO - CM_PD_CC_LO - 3) {1'b0}},
+    3'd1,
+    dest_q,
+    {(CM_PD_DEST_LO - CM_PD_KIND - 1) {1'b0}},
+    1'b1,
+    clr_func
+  };
+
+endmodule
