@@ -974,8 +974,8 @@ W in bit 1, U in bit 2, N in bit 10 and S in bit 11.
 - A success with W set installs the page. With S set the translation covers
   a larger naturally aligned range, and only the requested 4 KiB page is
   installed, at its offset inside that range.
-- U set installs the page as untranslated only: ring writes to it go
-  untranslated to the IOVA.
+- U set with W set installs the page as untranslated only: ring writes to
+  it go untranslated to the IOVA. W clear is a fault whatever U holds.
 - N, R and the other flags are ignored. Ring writes never set No Snoop.
 - W clear, a UR or CA status, or no completion within ATC_TIMEOUT cycles of
   sending is a fault. Nothing is installed, and the request is sent again
@@ -987,17 +987,20 @@ W in bit 1, U in bit 2, N in bit 10 and S in bit 11.
   completion. A stale one is counted in ATC_UNEXP only, and its page is
   requested again if a ring still needs it.
 - A slot that timed out is not reused until its late completion arrives or a
-  second ATC_TIMEOUT interval passes.
+  second ATC_TIMEOUT interval passes. The late completion is unexpected, and
+  it ends the quarantine.
 
 An invalidate request (a message routed by ID with code 01h, a 4-DW header
 and 2 DW of data giving the untranslated address and S) names its ITag in
-header bits 4:0 of the tag field. It clears every entry of the function in
-the page or larger range it names and marks overlapping outstanding requests
-stale, records the newest write number given, waits until every write up
-to that number has been taken by the TX arbiter or dropped, and then sends
-an invalidate completion (code 02h, completion count 1, the ITag's bit set
-in the ITag vector) to the requester ID of the invalidate request. Queued
-invalidates are served in arrival order.
+header bits 4:0 of the tag field. In the cycle it is handed over, it clears
+every entry of the function in the page or larger range it names and marks
+overlapping outstanding requests stale, so a translation completion behind
+it on RX always finds its request stale. In the next cycle it records the
+newest write number given and enters the queue. In queue order, each
+invalidation waits until every write up to its number has been taken by the
+TX arbiter or dropped, and then sends an invalidate completion (code 02h,
+completion count 1, the ITag's bit set in the ITag vector) to the requester
+ID of the invalidate request.
 
 Translation and invalidation rules
 ----------------------------------
@@ -1018,7 +1021,8 @@ The protocol models check these rules (see the protocol model notes).
   staged entry is discarded.
 - Invalidate requests are always accepted, so RX never waits on TX for
   them. The cache keeps a pending bit per function and ITag (33 x 32). When
-  the address queue of 4 is full, a request sets its pending bit instead. A
+  the address queue of 4 is full, a request still clears its range at once
+  and sets its pending bit instead of entering the queue. A
   function with pending bits is served by clearing all of its entries and
   marking all of its outstanding requests stale, then draining as above, and
   one completion is enqueued for each ITag pending when that sweep started.
@@ -1144,7 +1148,8 @@ Resets
        of them, and requests to a VF are answered with UR until its reset
        ends. After VF Enable falls, GLB_VF bit 9 clears within 4,000
        cycles. A PF FLR also returns the global registers of the pool
-       manager, the tracker and function control to reset values. The
+       manager, the tracker, the translation cache and function control to
+       reset values. The
        sources and the conditioner serve every function and are left
        running, with their registers.
    * - PF zeroize (POOL_ZERO)
@@ -1458,8 +1463,8 @@ event pulse, no ready. ``sfe_health_event`` is PF vector 0 and
 ``ctl_msix_err`` (pulse) PF vector 1. ``dma_flr_done[32:0]`` marks functions
 with no ring work left in the engine (nothing staged, numbered or waiting to
 be sent) while ``ctl_flr_busy`` is set, and function control waits for it.
-``dma_ctl_ded_valid``, ``dma_ctl_ded_func`` report a double-error entry as
-``pool_ctl_ded_valid`` does.
+The pool manager reports double-error words of ring grants as it does for
+held reads.
 
 TX arbiter ports
 ----------------

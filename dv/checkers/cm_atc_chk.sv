@@ -30,6 +30,7 @@ module cm_atc_chk (
     input logic         inst_valid,
     input logic         clr_valid,
     input logic [  7:0] seq_next,
+    input logic [  7:0] drain_record,
     input logic [ 63:0] lookup_match,
     input logic         lookup_take
 );
@@ -134,25 +135,34 @@ module cm_atc_chk (
       && $onehot(inv_data[CM_PD_ITAG_LO+:32]))
   else $error("cm_atc: malformed invalidate completion descriptor");
 
-  // The number recorded after each clear must have retired before the
-  // completion of that invalidation is offered.
-  logic [7:0] record_q;
+  // Clears run at arrival while an older invalidation may still drain, so
+  // the number that must have retired is the one the engine keeps for the
+  // invalidation it is completing. Each record is the next number to give in
+  // the cycle after some clear, so it can never be older than the newest
+  // such number.
+  logic [7:0] newest_q;
   logic       clr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      record_q <= 8'd0;
+      newest_q <= 8'd0;
       clr_q    <= 1'b0;
     end else begin
       clr_q <= clr_valid;
       if (clr_q) begin
-        record_q <= seq_next;
+        newest_q <= seq_next;
       end
     end
   end
 
   logic [7:0] drain_gap;
-  assign drain_gap = oldest - record_q;
+  logic [7:0] record_age;
+  assign drain_gap  = oldest - drain_record;
+  assign record_age = newest_q - drain_record;
+
+  a_record_age :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(inv_valid) |-> $past(!record_age[7]))
+  else $error("cm_atc: drain record newer than any recorded number");
 
   a_drained :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(inv_valid) |-> $past(!drain_gap[7]))
@@ -222,6 +232,7 @@ bind cm_atc cm_atc_chk u_cm_atc_chk (
     .inst_valid(inst_valid),
     .clr_valid(clr_valid),
     .seq_next(seq_next),
+    .drain_record(u_inval.record_q),
     .lookup_match(u_look.match),
     .lookup_take(u_look.lk_take)
 );

@@ -40,7 +40,7 @@ module cm_atc_inval (
   localparam NT = CM_NITAG;
   localparam PW = CM_PAGE_W;
   localparam SW = CM_WSEQ_W;
-  localparam QW = 6 + 5 + 16 + 2 * PW;
+  localparam QW = 6 + 5 + 16 + SW;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_CLEAR = 3'd1;
@@ -48,11 +48,37 @@ module cm_atc_inval (
   localparam [2:0] ST_DRAIN = 3'd3;
   localparam [2:0] ST_SEND = 3'd4;
 
+  // ARRIVAL
+  // An invalidate clears its range and marks requests stale in the cycle it
+  // is handed over, so a completion that follows it on RX always finds its
+  // request stale. The next number to give is recorded in the cycle after,
+  // once a final lookup numbered in the clear cycle has counted.
+  reg        arrive_q;
+  reg [ 5:0] arrive_func_q;
+  reg [ 4:0] arrive_itag_q;
+  reg [15:0] arrive_rid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrive_q      <= 1'b0;
+      arrive_func_q <= 6'd0;
+      arrive_itag_q <= 5'd0;
+      arrive_rid_q  <= 16'd0;
+    end else begin
+      arrive_q <= inv_valid;
+      if (inv_valid) begin
+        arrive_func_q <= inv_func;
+        arrive_itag_q <= inv_itag;
+        arrive_rid_q  <= inv_rid;
+      end
+    end
+  end
+
   // QUEUE
   wire          queue_full;
   wire          queue_empty;
   wire [QW-1:0] queue_head;
-  wire          queue_push = inv_valid && !queue_full;
+  wire          queue_push = arrive_q && !queue_full;
   wire          queue_pop;
 
   cm_fifo #(
@@ -63,7 +89,7 @@ module cm_atc_inval (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (queue_push),
-      .push_data({inv_func, inv_itag, inv_rid, inv_page, inv_mask}),
+      .push_data({arrive_func_q, arrive_itag_q, arrive_rid_q, seq_next}),
       .pop      (queue_pop),
       .pop_data (queue_head),
       .full     (queue_full),
@@ -76,12 +102,11 @@ module cm_atc_inval (
   wire    [   5:0] head_func = queue_head[QW-1-:6];
   wire    [   4:0] head_itag = queue_head[QW-7-:5];
   wire    [  15:0] head_rid = queue_head[QW-12-:16];
-  wire    [PW-1:0] head_page = queue_head[2*PW-1:PW];
-  wire    [PW-1:0] head_mask = queue_head[PW-1:0];
+  wire    [SW-1:0] head_record = queue_head[SW-1:0];
 
   // PENDING ITAGS AND REQUESTER IDS
-  reg     [NT-1:0] pending_q                         [0:NF-1];
-  reg     [  15:0] rid_q                             [0:NF-1];  // latest invalidate
+  reg     [NT-1:0] pending_q                        [0:NF-1];
+  reg     [  15:0] rid_q                            [0:NF-1];  // latest invalidate
   reg     [NF-1:0] any_pending;
   integer          f;
 
@@ -115,56 +140,70 @@ module cm_atc_inval (
   reg [15:0] dest_q;
   reg [SW-1:0] record_q;
   reg [NT-1:0] cpl_itag_q;
+  reg [5:0] cpl_func_q;
+  reg [5:0] sweep_func_q;
 
   wire idle = state_q == ST_IDLE;
   wire start_queue = idle && !queue_empty;
-  wire start_sweep = idle && queue_empty && (|any_pending);
+  wire start_sweep = idle && queue_empty && (|any_pending) && !inv_valid;
   wire [SW-1:0] drain_gap = oldest - record_q;
   wire drained = (state_q == ST_DRAIN) && !drain_gap[SW-1];
   wire cpl_take = cpl_valid && cpl_ready;
   wire [NT-1:0] tags_first = tags_q & ~(tags_q - 1'b1);
 
   assign queue_pop = start_queue;
-  assign clr_valid = state_q == ST_CLEAR;
-  assign ev_inval  = cpl_take;
-  assign ev_sweep  = start_sweep;
+  // An arrival clear wins over a sweep clear, which then waits a cycle.
+  wire sweep_clear = (state_q == ST_CLEAR) && !inv_valid;
+
+  assign clr_valid = inv_valid || (state_q == ST_CLEAR);
+
+  always @(*) begin
+    if (inv_valid) begin
+      clr_func = inv_func;
+      clr_page = inv_page;
+      clr_mask = inv_mask;
+    end else begin
+      clr_func = sweep_func_q;
+      clr_page = {PW{1'b0}};
+      clr_mask = {PW{1'b1}};
+    end
+  end
+  assign ev_inval = cpl_take;
+  assign ev_sweep = start_sweep;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= ST_IDLE;
-      tags_q     <= {NT{1'b0}};
-      dest_q     <= 16'd0;
-      record_q   <= {SW{1'b0}};
-      clr_func   <= 6'd0;
-      clr_page   <= {PW{1'b0}};
-      clr_mask   <= {PW{1'b0}};
-      cpl_valid  <= 1'b0;
-      cpl_itag_q <= {NT{1'b0}};
+      state_q      <= ST_IDLE;
+      tags_q       <= {NT{1'b0}};
+      dest_q       <= 16'd0;
+      record_q     <= {SW{1'b0}};
+      cpl_valid    <= 1'b0;
+      cpl_itag_q   <= {NT{1'b0}};
+      cpl_func_q   <= 6'd0;
+      sweep_func_q <= 6'd0;
     end else begin
       case (state_q)
         ST_IDLE: begin
           if (start_queue) begin
-            state_q  <= ST_CLEAR;
-            tags_q   <= {{(NT - 1) {1'b0}}, 1'b1} << head_itag;
-            dest_q   <= head_rid;
-            clr_func <= head_func;
-            clr_page <= head_page;
-            clr_mask <= head_mask;
+            state_q    <= ST_DRAIN;
+            tags_q     <= {{(NT - 1) {1'b0}}, 1'b1} << head_itag;
+            dest_q     <= head_rid;
+            record_q   <= head_record;
+            cpl_func_q <= head_func;
           end else if (start_sweep) begin
-            state_q  <= ST_CLEAR;
-            tags_q   <= sweep_tags;
-            dest_q   <= sweep_rid;
-            clr_func <= sweep_func;
-            clr_page <= {PW{1'b0}};
-            clr_mask <= {PW{1'b1}};
+            state_q      <= ST_CLEAR;
+            tags_q       <= sweep_tags;
+            dest_q       <= sweep_rid;
+            sweep_func_q <= sweep_func;
+            cpl_func_q   <= sweep_func;
           end
         end
 
-        // Clear and stale marking take this one cycle. The next number to
-        // give is read in the cycle after, once a final lookup numbered in
-        // the clear cycle has counted.
+        // A sweep clears the whole function, then records as an arrival does
         ST_CLEAR: begin
-          state_q <= ST_RECORD;
+          if (sweep_clear) begin
+            state_q <= ST_RECORD;
+          end
         end
 
         ST_RECORD: begin
@@ -210,9 +249,9 @@ module cm_atc_inval (
         if (start_sweep && sweep_first[f]) begin
           pending_q[f] <= {NT{1'b0}};
         end
-        if (inv_valid && queue_full && (inv_func == f[5:0])) begin
+        if (arrive_q && queue_full && (arrive_func_q == f[5:0])) begin
           pending_q[f] <= (start_sweep && sweep_first[f] ? {NT{1'b0}} : pending_q[f])
-              | ({{(NT - 1) {1'b0}}, 1'b1} << inv_itag);
+              | ({{(NT - 1) {1'b0}}, 1'b1} << arrive_itag_q);
         end
         if (inv_valid && (inv_func == f[5:0])) begin
           rid_q[f] <= inv_rid;
@@ -229,7 +268,7 @@ module cm_atc_inval (
     dest_q,
     {(CM_PD_DEST_LO - CM_PD_KIND - 1) {1'b0}},
     1'b1,
-    clr_func
+    cpl_func_q
   };
 
 endmodule
