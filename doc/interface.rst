@@ -909,9 +909,9 @@ writing the consumer index. Entry i is at RING_BASE + 64i.
   index and DW1 RING_STATUS. It is enqueued once entries have been written
   since the last write-back and the ring has no further ready entry, or
   after every 8 entries, and after a shutdown.
-- When RING_THRESH is not zero and the entries written since the last
-  threshold message reach it, vector 0 is requested once the TX arbiter has
-  taken the write-back that reports them, and the count restarts. A
+- When RING_THRESH is not zero and the entries reported by write-backs
+  since the last vector 0 request reach it, vector 0 is requested once the
+  TX arbiter has taken that write-back, and the count restarts at 0. A
   shutdown requests vector 1 once its write-back has been taken.
 - Data, write-back and message of a ring leave in that order.
 
@@ -922,8 +922,8 @@ Clearing the enable stops the ring. Its writes not yet taken by the TX
 arbiter are dropped and counted in RING_DISCARDS, and no write-back or
 message follows. While a ring is enabled, writes to RING_BASE and RING_SIZE
 are ignored and a write to RING_WB takes effect at the next write-back.
-A doorbell while the ring is disabled or shut down is stored and checked at
-the next enable, which clears it anyway. A doorbell that moves the consumer
+A doorbell while the ring is disabled or shut down is stored in RING_CONS
+and has no other effect, and the next enable clears it. A doorbell that moves the consumer
 outside the range from the consumer to the producer, or names an index of
 2^k or more, shuts the ring down.
 

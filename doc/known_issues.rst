@@ -11,16 +11,7 @@ Failing tests
 A test listed here may fail without failing ``make test``; the test runner
 reads this list.
 
-- ``review_expired_order``: a held read that expires while other window
-  completions are already queued behind the pick (the tracker's job, fetch
-  and record queues, up to nine completions, and the TX arbiter's buffer of
-  the tracker's port, up to eight beats) leaves behind them, although the
-  specification puts expired completions ahead of every TLP not yet
-  started. Expired entries go first only at the tracker's pick and between
-  arbiter ports. The delay is at most about 50 beats, inside the read
-  bound's margin. A bypass of the tracker's queues for expired reads that
-  take no words was tried and closed timing 100 ps short, so it is not in
-  the design.
+None.
 
 Features not built
 ==================
@@ -48,27 +39,29 @@ Targets not met or not measured
   ``make test-top_throughput``) and idle release (756 cycles,
   ``make test-top_idle_release``) meet their targets with read-fed
   functions only, because the DMA ring engine is not built.
+- With every VF ring-fed, throughput is 0.973 bits per cycle
+  (``make test-ring_throughput``). A ring takes two blocks at a time, so a
+  share needs more than 67 blocks before one entry stays within 3%. Each
+  VF's share over the 200,000 cycles is 23.8 blocks, and 4 of the 32 VFs
+  miss it by 7.4% (22 blocks), one entry short when the window closes. The
+  test lists them.
 - The 2,000-cycle read bound holds only while the controller grants at least
   8 completion header and 32 data credits and returns each within 64
   cycles. With 3 header credits returned up to 118 cycles late, a read
-  completed 2,429 cycles after arrival (``make test-top_credit_starved``),
-  and a random run with a different seed reached 2,553.
+  completed 2,788 cycles after arrival (``make test-top_credit_starved``).
 
 Weaknesses
 ==========
 
-- A TLP with a prefix is dropped without a completion, so a non-posted
-  request carrying one breaks the rule of exactly one completion.
-- The pool manager accepts one take (held read or ring) every three cycles,
-  and in a cycle where a zeroize sweep takes its guaranteed access, all
-  normal SRAM access waits, not only that bank's.
+- The pool manager accepts one held-read take every three cycles and one
+  ring take every four, and in a cycle where a zeroize sweep takes its
+  guaranteed access, all normal SRAM access waits, not only that bank's.
 - A held read is served only from words that no earlier request of its
   function has claimed, and a request's words stay claimed until two cycles
-  after its grant, which covers the present pool's level lag. A ring take
-  is not counted as a claim, so when the DMA ring engine is built it must
-  take nothing from a pool with a held read in flight, not only one
-  waiting. The top-level reference model flags any empty completion
-  without a flag.
+  after its grant, which covers the present pool's level lag. A ring
+  request lowers the level the tracker sees by 16 words for three cycles
+  even when it is then refused, so a read arriving then may wait a few
+  cycles instead of being served at once.
 - A pool that stops accepting take requests stalls completions of every
   function, because the tracker completes reads through one ordered path.
 - An HRT_CFG write also applies to up to four reads already queued inside

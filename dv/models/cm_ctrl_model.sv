@@ -17,6 +17,8 @@ endclass
 class cm_ctrl_model;
   virtual cm_top_if vif;
   cm_ref_model ref_model;
+  cm_host_agent host_agent;
+  cm_host_mem host_mem;
 
   // SETTINGS
   int tx_ready_pct = 100;
@@ -86,7 +88,10 @@ class cm_ctrl_model;
   function new(virtual cm_top_if vif, cm_ref_model ref_model, string entropy_log);
     this.vif = vif;
     this.ref_model = ref_model;
+    host_agent = new();
     entropy_fd = $fopen(entropy_log, "w");
+    host_mem = new(vif, ref_model, entropy_fd);
+    ref_model.host_mem = host_mem;
   endfunction
 
   function void fail(string message);
@@ -206,18 +211,23 @@ class cm_ctrl_model;
     err_pending.delete();
     err_overflowed.delete();
     ref_model.reset();
+    host_agent.on_reset();
+    host_mem.reset();
     epoch++;
   endfunction
 
   // RX
-  task drive_tlp(cm_req r);
-    int beats = 1 + r.data_beats();
+  // Agent TLPs are not requests, so the reference model does not see them
+  task drive_tlp(cm_req r, bit from_agent = 0);
+    int lead = (r.prefixes != 0) ? 1 : 0;  // prefix beat ahead of the header
+    int beats = lead + 1 + r.data_beats();
     cm_expect e;
     for (int b = 0; b < beats; b++) begin
       vif.rx_valid <= 1;
       vif.rx_sop   <= b == 0;
       vif.rx_eop   <= b == beats - 1;
-      vif.rx_data  <= (b == 0) ? r.header() : r.data_beat(b - 1);
+      if (b < lead) vif.rx_data <= r.prefix_beat();
+      else vif.rx_data <= (b == lead) ? r.header() : r.data_beat(b - lead - 1);
       vif.rx_func  <= r.func;
       do @(posedge vif.clk); while (!(vif.rst_n && vif.rx_ready) && (vif.rst_n || drive_in_reset));
       if (!vif.rst_n) begin
@@ -225,7 +235,10 @@ class cm_ctrl_model;
         vif.rx_valid <= 0;
         return;
       end
-      if (b == 0) begin
+      if (b == lead && from_agent) begin
+        r.arrival = vif.cycle;
+        r.epoch   = epoch;
+      end else if (b == lead) begin
         cm_err_exp new_errors[$];
         r.arrival = vif.cycle;
         r.epoch = epoch;
@@ -248,6 +261,10 @@ class cm_ctrl_model;
       if (!vif.rst_n && !drive_in_reset) continue;
       if (vif.rx_np_ok) np_after_fall = 0;
       if (rx_gap_pct > 0 && $urandom_range(99) < rx_gap_pct) continue;
+      if (host_agent.next_rx(r)) begin
+        drive_tlp(r, 1);
+        continue;
+      end
       np_go = np_queue.size() > 0 &&
           (vif.rx_np_ok || (np_after_fall < 2 && $urandom_range(99) < np_allowance_pct));
       if (np_go && (p_queue.size() == 0 || $urandom_range(1))) begin
@@ -360,6 +377,7 @@ class cm_ctrl_model;
         continue;
       end
       vif.tx_ready <= $urandom_range(99) < tx_ready_pct;
+      host_mem.watch_sideband();
       if (t == null && vif.tx_valid && vif.tx_sop && !presented) begin
         cm_tx_tlp probe = new();
         int header_kind;
@@ -416,7 +434,11 @@ class cm_ctrl_model;
 
   function void tx_done(cm_tx_tlp t);
     if (t.is_cpl()) check_cpl(t);
-    else if (!other_tlps_allowed) fail($sformatf("unexpected TLP on TX, DW0 %h", t.hdr[0]));
+    else if (t.is_translation_request() && host_agent.take_request(t)) return;
+    else if (t.is_posted()) begin
+      host_agent.on_posted(t);
+      host_mem.receive(t);
+    end else if (!other_tlps_allowed) fail($sformatf("unexpected TLP on TX, DW0 %h", t.hdr[0]));
   endfunction
 
   // COMPLETION CHECKS
@@ -479,6 +501,7 @@ class cm_ctrl_model;
 
   function void check_register(cm_expect e, cm_tx_tlp t);
     for (int w = 0; w < 2 && w < t.payload.size(); w++) begin
+      if (e.host_read[w]) host_mem.read_done(e, w, t.payload[w]);
       if ((t.payload[w] & e.reg_mask[w]) != (e.reg_value[w] & e.reg_mask[w]))
         fail($sformatf(
              "%s: DW%0d reads %h, expected %h under mask %h",
@@ -662,6 +685,10 @@ class cm_ctrl_model;
              ));
     end
     if (ref_model.pools_empty) busy_exact_checks();
+    host_agent.final_checks();
+    errors += host_agent.errors;
+    host_mem.final_checks();
+    errors += host_mem.errors;
     $fclose(entropy_fd);
   endfunction
 
@@ -715,5 +742,7 @@ class cm_ctrl_model;
     $display(
         "controller: %0d reads lost at reset, rx_ready up %0d cycles after reset, %0d mismatches",
         lost_at_reset, reset_hold_max, errors);
+    host_agent.summary();
+    host_mem.summary();
   endfunction
 endclass

@@ -46,7 +46,7 @@ class cm_guest;
     r.tc   = $urandom_range(7);
     r.attr = $urandom_range(7);
     r.rid  = rid;
-    if (kind == REQ_MWR || kind == REQ_PREFIX || kind == REQ_MSG)
+    if (kind == REQ_MWR || kind == REQ_MSG)
       for (int w = 0; w < len; w++) r.data.push_back($urandom());
     return r;
   endfunction
@@ -129,8 +129,9 @@ class cm_guest;
         else r.lbe = 4'h0;
       end
       BAD_PREFIX: begin
-        r = make(REQ_PREFIX, CM_FN_LEVEL, 1, "TLP prefix");
-        r.lbe = 0;
+        r = make(posted ? REQ_MWR : REQ_MRD, posted ? CM_FN_LEVEL : CM_REGION_WINDOW,
+                 $urandom_range(posted ? 1 : 16, 1), "TLP prefix");
+        r.prefixes = $urandom_range(4, 1);
       end
       BAD_POISONED: begin
         r = make(posted ? REQ_MWR : REQ_MRD, CM_FN_LEVEL, 1, "poisoned");

@@ -1,3 +1,5 @@
+typedef class cm_host_mem;
+
 class cm_expect;
   cm_req         req;
   bit            np;
@@ -29,6 +31,14 @@ class cm_expect;
   bit     [31:0] reg_mask                                                                [2];
   bit     [31:0] reg_value                                                               [2];
   longint        reg_max                                                                 [2];
+
+  // Register read the host memory checks, per DW
+  bit            host_read                                                               [2];
+  bit     [15:0] host_off                                                                [2];
+  longint        host_low                                                                [2];
+  bit     [31:0] host_mask                                                               [2];
+  bit     [31:0] host_value                                                              [2];
+  bit            host_flr;
 endclass
 
 class cm_err_exp;
@@ -64,6 +74,11 @@ class cm_ref_model;
   int ovf_records;
   bit quiescent;  // nothing in flight, so counters are exact
 
+  // RINGS AND MSI-X, kept by the host memory of the controller model
+  cm_host_mem host_mem;
+  bit ring_fed[CM_NFUNC];  // pool words also leave in ring entries
+  int ded_expected[CM_NFUNC];  // double errors the test injected
+
   // FLR, as told by the test
   bit in_flr[CM_NFUNC];
   int flr_starts[CM_NFUNC];
@@ -87,6 +102,8 @@ class cm_ref_model;
       busy_cpls[f]    = 0;
       words_seen[f]   = 0;
       in_flr[f]       = 0;
+      ring_fed[f]     = 0;
+      ded_expected[f] = 0;
     end
     held_all     = 0;
     busy_total   = 0;
@@ -109,6 +126,7 @@ class cm_ref_model;
   // A PF FLR resets every VF as well, and the global registers of the pool
   // manager, the tracker and function control
   function void flr_begin(int f);
+    if (host_mem != null) host_mem.flr_begin(f);
     in_flr[f] = 1;
     flr_starts[f]++;
     window_reads[f] = 0;
@@ -129,6 +147,7 @@ class cm_ref_model;
   endfunction
 
   function void flr_end(int f);
+    if (host_mem != null) host_mem.flr_end(f);
     in_flr[f] = 0;
     if (f == 0) for (int g = 1; g < CM_NFUNC; g++) in_flr[g] = 0;
   endfunction
@@ -145,8 +164,8 @@ class cm_ref_model;
 
   // MAP
   function bit mapped(int f, bit [15:0] off);
-    if (off < 16'h0020) return 1;
-    if (off >= 16'h0100 && off <= 16'h012C) return f != 0;
+    if (off <= CM_FN_MSGS) return 1;
+    if (off >= CM_RING_BASE_LO && off <= CM_RING_SHUTDOWNS) return f != 0;
     if (off >= 16'h1000 && off < 16'h2000) return 1;
     if (off >= 16'h2000 && off < 16'h2020) return 1;
     if (off >= 16'h3000 && off < 16'h3008) return 1;
@@ -158,7 +177,8 @@ class cm_ref_model;
     if (off >= 16'h4600 && off <= 16'h4608) return 1;
     if (off >= CM_POOL_CFG && off <= CM_POOL_CFG + 4 * CM_NVF) return 1;
     if (off >= CM_HRT_CFG && off <= CM_HRT_CFG + 4 * CM_NVF) return 1;
-    if (off == CM_HRT_BUSY || off == CM_HRT_EXPIRED || off == CM_ATC_TIMEOUT) return 1;
+    if (off == CM_HRT_BUSY || off == CM_HRT_EXPIRED) return 1;
+    if (off >= CM_ATC_TIMEOUT && off <= CM_ATC_SWEEPS) return 1;
     return 0;
   endfunction
 
@@ -177,7 +197,7 @@ class cm_ref_model;
         mask = 32'hFFFF_FC00;
         max  = CM_POOL_WORDS;
       end
-      CM_FN_DED: mask = 32'hFFFF_FFFF;
+      CM_FN_DED: if (ded_expected[f] == 0) mask = 32'hFFFF_FFFF;
       CM_FN_HEALTH: mask = 32'hFFFF_FF00;
       CM_FN_READS: max = window_reads[f];
       CM_FN_BUSY: max = window_reads[f];
@@ -211,7 +231,7 @@ class cm_ref_model;
         CM_SRC_EVENT: mask = 32'hFFFF_FFF0;
         CM_CND_STATUS: mask = 32'hFFFF_FFF0;
         CM_POOL_ZERO: mask = 32'hFFFE_FCC0;
-        CM_POOL_DED: mask = 32'hFFFF_FFFF;
+        CM_POOL_DED: if (ded_expected.sum() == 0) mask = 32'hFFFF_FFFF;
         CM_ATC_TIMEOUT: begin
           mask  = 32'hFFFF_FFFF;
           value = 32'h8000;
@@ -227,7 +247,9 @@ class cm_ref_model;
     case (off)
       CM_FN_READS: value = window_cpls[f];
       CM_FN_BUSY: value = busy_cpls[f];
-      CM_FN_WORDS: value = words_seen[f];
+      CM_FN_WORDS:
+      if (ring_fed[f]) hit = 0;
+      else value = words_seen[f];
       CM_FN_HELD: value = 0;
       default: hit = 0;
     endcase
@@ -260,6 +282,7 @@ class cm_ref_model;
   function void reg_write(int f, bit [15:0] off, bit [31:0] data, bit [3:0] be);
     bit [31:0] merged;
     int index;
+    if (host_mem != null) host_mem.reg_write(f, off, data, be);
     if (f != 0) return;
     if (off >= CM_POOL_CFG && off <= CM_POOL_CFG + 4 * CM_NVF) begin
       index = (off - CM_POOL_CFG) / 4;
@@ -309,9 +332,10 @@ class cm_ref_model;
     err_type = -1;
 
     // Checks in the order of the error table
-    if (r.kind == REQ_PREFIX || (r.has_data() && r.extra_beats != 0)) err_type = CM_ERR_MALFORMED;
+    if (r.has_data() && r.extra_beats != 0) err_type = CM_ERR_MALFORMED;
     else if (mem && (r.addr[11:0] + r.len * 4 > 4096)) err_type = CM_ERR_MALFORMED;
     else if (mem && bad_byte_enables(r)) err_type = CM_ERR_MALFORMED;
+    else if (r.prefixes != 0) err_type = CM_ERR_UR;
     else if (r.ep) err_type = CM_ERR_POISONED;
     else if (!mem && !(r.kind == REQ_MSG && r.msg_code == CM_MSG_INV_REQ)) err_type = CM_ERR_UR;
     else if (!exists(r.func) || in_flr[r.func]) err_type = CM_ERR_UR;
@@ -365,7 +389,9 @@ class cm_ref_model;
     for (int w = 0; w < 2; w++) begin
       e.reg_mask[w] = 0;
       e.reg_max[w]  = -1;
-      if (w < r.len && (region == 0 || region >= 4))
+      if (w < r.len && host_mem != null && host_mem.host_register(r.func, off + 16'(4 * w)))
+        host_mem.read_arrival(e, w, off + 16'(4 * w));
+      else if (w < r.len && (region == 0 || region >= 4))
         reg_expect(r.func, off + 16'(4 * w), e.reg_mask[w], e.reg_value[w], e.reg_max[w]);
     end
     return e;

@@ -5,8 +5,7 @@ typedef enum int {
   REQ_IORD,
   REQ_CFGRD,
   REQ_MRDLK,
-  REQ_MSG,
-  REQ_PREFIX
+  REQ_MSG
 } req_kind_e;
 
 // Byte count of a read from its length and byte enables
@@ -49,6 +48,7 @@ class cm_req;
   bit        [63:0] addr;
   bit        [31:0] data                                                               [$];
   int               extra_beats;  // beats beyond what Length needs, negative for fewer
+  int               prefixes;  // End-End prefixes, sent in a beat of their own
 
   // Set by the controller model
   longint           arrival;
@@ -69,8 +69,7 @@ class cm_req;
       REQ_MRD, REQ_MRDLK: return four_dw ? CM_FMT_4DW : CM_FMT_3DW;
       REQ_MWR: return four_dw ? CM_FMT_4DW_D : CM_FMT_3DW_D;
       REQ_IORD, REQ_CFGRD: return CM_FMT_3DW;
-      REQ_MSG: return CM_FMT_4DW_D;
-      default: return CM_FMT_PREFIX;
+      default: return CM_FMT_4DW_D;
     endcase
   endfunction
 
@@ -85,7 +84,7 @@ class cm_req;
   endfunction
 
   function bit has_data();
-    return kind == REQ_MWR || kind == REQ_MSG || kind == REQ_PREFIX;
+    return kind == REQ_MWR || kind == REQ_MSG;
   endfunction
 
   function bit is_np();
@@ -106,16 +105,16 @@ class cm_req;
     return {rid, tag[7:0], lbe, fbe};
   endfunction
 
-  // A prefix TLP carries a posted MWr behind its prefix DW
+  // PASID first, then vendor prefixes; unused DWs stay zero
+  function bit [127:0] prefix_beat();
+    bit [127:0] beat = '0;
+    for (int p = 0; p < prefixes && p < 4; p++)
+      beat[32*p+:32] = {CM_FMT_PREFIX, (p == 0) ? 5'b10001 : 5'b11110, 4'(p), 20'(tag)};
+    return beat;
+  endfunction
+
   function bit [127:0] header();
     bit [127:0] beat;
-    if (kind == REQ_PREFIX) begin
-      beat[31:0]   = {CM_FMT_PREFIX, 5'b10000, 24'h000001};
-      beat[63:32]  = {CM_FMT_3DW_D, CM_TYPE_MEM, 14'd0, len};
-      beat[95:64]  = {rid, tag[7:0], lbe, fbe};
-      beat[127:96] = {addr[31:2], 2'b00};
-      return beat;
-    end
     beat[31:0]  = dw0();
     beat[63:32] = dw1();
     if (kind == REQ_MSG) begin
@@ -208,5 +207,14 @@ class cm_tx_tlp;
   endfunction
   function bit [2:0] attr();
     return {hdr[0][18], hdr[0][13:12]};
+  endfunction
+  function bit [1:0] at();
+    return hdr[0][11:10];
+  endfunction
+  function bit is_translation_request();
+    return typ() == CM_TYPE_MEM && !has_data() && at() == 2'b01;
+  endfunction
+  function bit is_posted();
+    return has_data() && (typ() == CM_TYPE_MEM || typ()[4:3] == 2'b10);
   endfunction
 endclass

@@ -127,18 +127,24 @@ class Expectations:
 
 
 def read_completions(path):
-    """Return {(epoch, func): [(first_cycle, [words])]} in completion order, and the count."""
+    """Return {(epoch, func): [(first_cycle, [words], ring)]} in arrival order, and the counts.
+
+    A line ending in "ring" is a ring entry written to host memory.
+    """
     streams = defaultdict(list)
     count = 0
+    entries = 0
     for line in Path(path).read_text().splitlines():
         fields = line.split()
         if not fields or fields[0] != "E":
             continue
-        count += 1
+        ring = len(fields) > 8 and fields[8] == "ring"
+        count += not ring
+        entries += ring
         data = bytes.fromhex(fields[7]) if fields[7] != "-" else b""
         words = [data[i:i + WORD_BYTES] for i in range(0, len(data), WORD_BYTES)]
-        streams[(int(fields[1]), int(fields[2]))].append((int(fields[4]), words))
-    return streams, count
+        streams[(int(fields[1]), int(fields[2]))].append((int(fields[4]), words, ring))
+    return streams, count, entries
 
 
 class Checker:
@@ -155,6 +161,8 @@ class Checker:
         self.delivered = defaultdict(list)  # (epoch, source) -> starts of whole digests
         self.touched = defaultdict(list)  # the same for digests with any word delivered
         self.by_first = {}
+        self.by_word = {}
+        self.word_used = {}  # (digest, position) -> where, for functions with rings
 
     def first_words(self, epoch):
         if epoch not in self.by_first:
@@ -208,7 +216,7 @@ class Checker:
         position = DIGEST_WORDS
         word_index = 0
         restarts = 0
-        for number, (first_cycle, words) in enumerate(completions):
+        for number, (first_cycle, words, _) in enumerate(completions):
             allowed = len([c for c in resets if c <= first_cycle]) - restarts
             where = f"epoch {epoch} function {func} completion {number}"
             for offset, word in enumerate(words):
@@ -248,6 +256,78 @@ class Checker:
             self.partial += 1
             return f"epoch {epoch} function {func}"
         return None
+
+    def word_table(self, epoch):
+        """Every word of the epoch's digests, with the digests and positions that hold it."""
+        if epoch not in self.by_word:
+            table = defaultdict(list)
+            for digest, window in self.index.digests.items():
+                if window[0] == epoch:
+                    for position in range(DIGEST_WORDS):
+                        table[digest[WORD_BYTES * position:WORD_BYTES * (position + 1)]].append(
+                            (digest, position))
+            self.by_word[epoch] = table
+        return self.by_word[epoch]
+
+    def fresh_places(self, epoch, word, anywhere):
+        for attempt in range(2):
+            places = [(d, p) for d, p in self.word_table(epoch).get(word, [])
+                      if (d, p) not in self.word_used and (anywhere or p == 0)]
+            if places or attempt == 1 or (epoch, "shifted") in self.by_word:
+                return places
+            self.index.add_every_offset(epoch)
+            self.by_word.pop(epoch, None)
+            self.by_word[(epoch, "shifted")] = True
+        return []
+
+    def follow_ring(self, epoch, func, chunks):
+        """Follow a function whose words also leave in ring entries.
+
+        Ring entries and window completions need not reach the host in pool
+        order, so a chunk may start anywhere in a digest. Inside a chunk the
+        words follow the pool, and no digest word may be delivered twice.
+        Digests with all eight words delivered count as blocks. With no
+        window data beside them, every entry must be exactly two digests.
+        """
+        aligned = not any(words and not ring for _, words, ring in chunks)
+        for number, (_, words, ring) in enumerate(chunks):
+            where = f"epoch {epoch} function {func} {'entry' if ring else 'completion'} {number}"
+            digest = None
+            position = 0
+            for offset, word in enumerate(words):
+                if digest is not None and position < DIGEST_WORDS:
+                    expected = digest[WORD_BYTES * position:WORD_BYTES * (position + 1)]
+                    if expected != word:
+                        self.problems.append(f"{where}: word {offset} is {word.hex()}, not word "
+                                             f"{position} of the digest being delivered")
+                        break
+                else:
+                    choices = self.fresh_places(epoch, word, offset == 0)
+                    if not choices:
+                        taken = [self.word_used[c] for c in self.word_table(epoch).get(word, [])
+                                 if c in self.word_used]
+                        if taken:
+                            self.problems.append(f"{where}: word {offset} already delivered at "
+                                                 f"{taken[0]}")
+                        else:
+                            self.problems.append(f"{where}: word {offset} ({word.hex()}) is in "
+                                                 "no logged digest")
+                        break
+                    digest, position = choices[0]
+                    if ring and aligned and position != 0:
+                        self.problems.append(f"{where}: entry starts at word {position} of a "
+                                             "digest")
+                    if digest not in self.used:
+                        self.begin(where, digest)
+                    elif not self.used[digest].startswith(f"epoch {epoch} function {func} "):
+                        self.problems.append(f"{where}: digest also delivered at "
+                                             f"{self.used[digest]}")
+                self.word_used[(digest, position)] = where
+                position += 1
+                if position == DIGEST_WORDS:
+                    self.finish(digest, func)
+            if ring and aligned and position != DIGEST_WORDS:
+                self.problems.append(f"{where}: entry ends inside a digest")
 
     def expectation_lines(self):
         for fields in self.expect.lines:
@@ -308,8 +388,11 @@ def main():
     index = WindowIndex(read_windows(args.windows))
     checker = Checker(index, Expectations(args.expect))
     checker.problems += check_health_include()
-    completions, count = read_completions(args.entropy)
+    completions, count, entries = read_completions(args.entropy)
     for (epoch, func), stream in sorted(completions.items()):
+        if any(ring for _, _, ring in stream):
+            checker.follow_ring(epoch, func, stream)
+            continue
         open_digest = checker.follow(epoch, func, stream)
         if open_digest and args.whole:
             checker.problems.append(f"{open_digest}: stream ends inside a digest")
@@ -317,7 +400,8 @@ def main():
 
     faulty = sum(1 for w in index.digests.values() if w[3] and w[4])
     print(f"check_entropy: {index.logged} windows logged ({index.injected} with injected faults, "
-          f"{faulty} failing a health test), {count} window completions, {checker.blocks} blocks "
+          f"{faulty} failing a health test), {count} window completions, {entries} ring entries, "
+          f"{checker.blocks} blocks "
           f"matched ({checker.unaligned} off the aligned grid), {checker.partial} streams end "
           "inside a block")
     if checker.per_func:

@@ -4,7 +4,6 @@ task automatic test_dr14_ded();
   bit [31:0] value;
   bit [31:0] level;
   int granted;
-  longint flip_cycle;
   set_sideband(1, 16, 16'h0100, 16'h0001, 16'h0001);
   ctrl.ded_possible = 1;
   ctrl.expect_internal(5, CM_ERR_CORR_INT, 1);
@@ -35,7 +34,7 @@ task automatic test_dr14_ded();
   // Word a waiting read of VF 9 (bank 2) is about to take
   flip_cycle = 0;
   fork
-    flip_on_refill(9, 7, 5, 39'h10_0000_0004, flip_cycle);
+    flip_on_refill(9, 7, 5, 39'h10_0000_0004);
   join_none
   repeat (2) @(posedge clk);
   window_read(9, 16, r);
@@ -52,7 +51,7 @@ task automatic test_dr14_ded();
   // Single-bit error in VF 13 (bank 3), corrected and delivered
   flip_cycle = 0;
   fork
-    flip_on_refill(13, 7, 2, 39'h00_0100_0000, flip_cycle);
+    flip_on_refill(13, 7, 2, 39'h00_0100_0000);
   join_none
   repeat (2) @(posedge clk);
   window_read(13, 16, r);
@@ -917,4 +916,68 @@ task automatic test_recover_reset();
   check(requalify <= CM_STARTUP_SAMPLES + 400, $sformatf("requalified in %0d", requalify));
   repeat (5000) @(posedge clk);
   traffic_on = 0;
+endtask
+
+// TLP PREFIX AMONG HELD READS
+task automatic test_prefix_held();
+  cm_req held[$];
+  cm_req pre[$];
+  cm_req r;
+  bit [31:0] value;
+  int filled;
+  set_sideband(1, 8, 16'h0500, 16'h0002, 16'h0002);
+  start_env();
+  apply_reset(20);
+  wait_healthy(SRC_ALL, 20000);
+
+  // VFs 2 to 5 wait on empty pools, and VF 3 sends a prefixed window read
+  // between its own held reads
+  set_sources(SRC_ALL, 0);
+  drain_into(1, 2400);
+  held_reads(2, 2, 0, held);
+  held_reads(3, 1, 0, held);
+  r = guest[3].make(REQ_MRD, CM_REGION_WINDOW + 16'h0100, 8, "prefixed window read");
+  r.prefixes = 3;
+  guest[3].send(r);
+  watch(r);
+  held_reads(3, 1, 0, held);
+  held_reads(4, 2, 0, held);
+  held_reads(5, 2, 0, held);
+
+  // The prefixed read is answered at once with Cpl UR, which the shared model
+  // checks against the requester ID and tag of its header beat
+  wait_done(r, 400);
+  check(done_cycle(r) - r.arrival < 100, $sformatf(
+        "prefixed read answered %0d cycles after arrival", done_cycle(r) - r.arrival));
+  repeat (100) @(posedge clk);
+  foreach (held[i])
+    check(!held[i].done, $sformatf("read %0d of VF %0d not held", i, held[i].func));
+  read_reg(3, CM_FN_HELD, value);
+  check(value == 2, $sformatf("VF 3 FN_HELD %0d, expected its 2 held reads", value));
+
+  // One unsupported-request record with the header beat, and no other
+  foreach (err_log[i]) if (err_log[i].hdr == r.header()) pre.push_back(r);
+  check(pre.size() == 1, $sformatf("%0d records of the prefixed read", pre.size()));
+  check(err_log.size() == 1, $sformatf("%0d error records, expected 1", err_log.size()));
+  if (err_log.size() == 1)
+    check(err_log[0].kind == CM_ERR_UR && err_log[0].func == 3 && err_log[0].hdr_valid &&
+              !err_log[0].overflow, $sformatf(
+          "record: function %0d type %0d hdr_valid %0d overflow %0d", err_log[0].func,
+          err_log[0].kind, err_log[0].hdr_valid, err_log[0].overflow));
+  check(ctrl.err_pending.size() == 0, $sformatf(
+        "%0d expected error records not seen", ctrl.err_pending.size()));
+
+  // The held reads complete normally once the sources run again
+  set_sources(SRC_ALL, 100);
+  foreach (held[i]) begin
+    wait_done(held[i], 4000);
+    check(!held[i].header_dw[CM_EH_RESET] && !held[i].header_dw[CM_EH_BUSY], $sformatf(
+          "held read %0d of VF %0d: header %h", i, held[i].func, held[i].header_dw));
+  end
+  read_reg(3, CM_FN_READS, value);
+  check(value == 2, $sformatf("VF 3 FN_READS %0d, expected 2", value));
+  foreach (held[i]) if (held[i].header_dw[7:0] != 0) filled++;
+  check(err_log.size() == 1, $sformatf("%0d error records at the end, expected 1", err_log.size()));
+  $display("prefix_held: prefixed read answered after %0d cycles, %0d of %0d held reads with entropy",
+           done_cycle(r) - r.arrival, filled, held.size());
 endtask

@@ -40,6 +40,7 @@ module tb_top;
   err_record_t   err_log        [       $];
   cm_req         watched        [       $];  // completion cycle recorded
   longint        watched_done   [       $];
+  longint        flip_cycle;
 
   // WATCHDOG
   initial begin
@@ -260,9 +261,10 @@ module tb_top;
 
   // Flips bits of one word of f's region once the refill has written its last
   // word, old_word a waiting read can fetch it. Polled each half cycle because
-  // the bank index of the path must be a constant.
-  task automatic flip_on_refill(int f, int trigger_word, int word, bit [CM_ECC_W-1:0] mask,
-                                ref longint flip_cycle);
+  // the bank index of the path must be a constant. The cycle is returned in
+  // flip_cycle rather than through a ref argument, which Verilator refuses in a
+  // forked task.
+  task automatic flip_on_refill(int f, int trigger_word, int word, bit [CM_ECC_W-1:0] mask);
     bit [CM_ECC_W-1:0] old_word = pool_peek(f / CM_BANK_FUNCS, pool_addr(f, trigger_word));
     for (int i = 0; i < 12000; i++) begin
       @(clk);
@@ -360,6 +362,7 @@ module tb_top;
       "health": test_health();
       "zeroize": test_zeroize();
       "recover_reset": test_recover_reset();
+      "prefix_held": test_prefix_held();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

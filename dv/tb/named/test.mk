@@ -62,3 +62,10 @@ named_recover_reset.top := tb_top
 named_recover_reset.seed := 9
 named_recover_reset.args := +TEST=recover_reset +MAX_CYCLES=80000
 named_recover_reset.post := $(NAMED_CHECK) --min-blocks 10
+
+TESTS += named_prefix_held
+named_prefix_held.files := $(NAMED_FILES)
+named_prefix_held.top := tb_top
+named_prefix_held.seed := 21
+named_prefix_held.args := +TEST=prefix_held +MAX_CYCLES=80000
+named_prefix_held.post := $(NAMED_CHECK) --min-blocks 2

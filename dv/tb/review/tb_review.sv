@@ -78,7 +78,23 @@ module tb_review;
   endfunction
 
   // RX DRIVER
+  // The bus goes idle on the falling edge after the last beat, unless another
+  // send has started by then. Clearing it at the end of send would put two
+  // non-blocking writes in one time step for back-to-back TLPs, and Verilator
+  // keeps the wrong one.
+  bit rx_idle_due;
+
+  always @(negedge clk) begin
+    if (rx_idle_due) begin
+      vif.rx_valid <= 1'b0;
+      vif.rx_sop   <= 1'b0;
+      vif.rx_eop   <= 1'b0;
+      rx_idle_due = 1'b0;
+    end
+  end
+
   task automatic send(int func, bit [127:0] hdr, bit has_data, bit [63:0] data);
+    rx_idle_due = 1'b0;
     vif.rx_valid <= 1'b1;
     vif.rx_sop   <= 1'b1;
     vif.rx_eop   <= !has_data;
@@ -91,9 +107,7 @@ module tb_review;
       vif.rx_data <= {64'd0, data};
       do @(posedge clk); while (!vif.rx_ready);
     end
-    vif.rx_valid <= 1'b0;
-    vif.rx_sop   <= 1'b0;
-    vif.rx_eop   <= 1'b0;
+    rx_idle_due = 1'b1;
   endtask
 
   function automatic bit [127:0] mrd(int len, bit [7:0] tag, bit [15:0] addr);
