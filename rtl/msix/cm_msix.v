@@ -313,36 +313,24 @@ module cm_msix (
   wire table_write = rb_valid && rb_write && hit_table;
 
   // BUS READS
-  // Selected by AND-OR, so a function number past the last reads 0.
-  reg [31:0] read_addr_lo;
-  reg [31:0] read_addr_hi;
-  reg [31:0] read_data;
-  reg read_mask;
-  reg [31:0] read_msgs;
-  reg [1:0] read_pba;
+  // The field is chosen first, from address bits that settle early, and the
+  // vector by an indexed read, which maps to a mux tree rather than a chain.
+  reg [31:0] vector_word[0:NV-1];
 
   always @(*) begin
-    read_addr_lo = 32'd0;
-    read_addr_hi = 32'd0;
-    read_data = 32'd0;
-    read_mask = 1'b0;
     for (i = 0; i < NV; i = i + 1) begin
-      if ({25'd0, rb_index} == i) begin
-        read_addr_lo = read_addr_lo | table_addr_lo_q[i];
-        read_addr_hi = read_addr_hi | table_addr_hi_q[i];
-        read_data = read_data | table_data_q[i];
-        read_mask = read_mask | table_mask_q[i];
-      end
-    end
-    read_msgs = 32'd0;
-    read_pba  = 2'd0;
-    for (i = 0; i < NF; i = i + 1) begin
-      if ({26'd0, rb_func} == i) begin
-        read_msgs = read_msgs | msgs_q[i];
-        read_pba  = read_pba | pending_q[2*i+:2];
-      end
+      case (rb_field)
+        2'd0: vector_word[i] = table_addr_lo_q[i];
+        2'd1: vector_word[i] = table_addr_hi_q[i];
+        2'd2: vector_word[i] = table_data_q[i];
+        default: vector_word[i] = {31'd0, table_mask_q[i]};
+      endcase
     end
   end
+
+  wire [31:0] read_vector = (rb_index < NV) ? vector_word[rb_index] : 32'd0;
+  wire [31:0] read_msgs = func_ok ? msgs_q[rb_func] : 32'd0;
+  wire [ 1:0] read_pba = func_ok ? pending_q[2*rb_func+:2] : 2'd0;
 
   // TABLE
   always @(posedge clk or negedge rst_n) begin
@@ -385,12 +373,7 @@ module cm_msix (
       rdata = read_msgs;
     end
     if (hit_table) begin
-      case (rb_field)
-        2'd0: rdata = read_addr_lo;
-        2'd1: rdata = read_addr_hi;
-        2'd2: rdata = read_data;
-        default: rdata = {31'd0, read_mask};
-      endcase
+      rdata = read_vector;
     end
     if (hit_pba && !rb_addr[2]) begin
       rdata = {30'd0, read_pba};
