@@ -844,7 +844,7 @@ chosen by weighted deficit round robin.
 - A function is eligible when it is active, its level plus pending refill
   words is at most its cap less one grant (8 words, or 16 with an enabled
   ring), and it is neither in FLR nor being zeroized.
-- A function is active while it has a held read waiting or an enabled ring
+- A function is active while it has a held read waiting or a running ring
   with free entries, and for 512 cycles after each entropy-window read of
   2 DW or more.
 - The quantum is weight x 4 bytes. A block costs 32 bytes of deficit, and an
@@ -1221,6 +1221,30 @@ reported once.
   that does not match their data are dropped and reported. An invalidate
   request to a function that does not exist is an unsupported request.
 
+Errors found after RX decode reach the error port through the same queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - error type
+     - function
+   * - translation completion that matches no outstanding request
+     - unexpected completion, with its header
+     - the completion's
+   * - double-error word in a held read or a ring entry
+     - corrected internal error
+     - the pool's
+   * - known-answer test failure
+     - uncorrectable internal error
+     - PF
+
+Ring shutdowns (doorbell, base, size and the four translation faults) are
+not sent to the error port. They are the driver's or the translation
+agent's doing, and an AER report would reach the error handling of the whole
+device, so they show only in RING_STATUS, RING_FAULT, the status write-back
+and vector 1 of the VF.
+
 Unit interfaces
 ===============
 
@@ -1373,7 +1397,7 @@ DMA ring engine and pool manager
 ``pool_dma_gnt_valid``, ``pool_dma_gnt_ok`` (16 words or none);
 ``pool_dma_word_valid``, ``pool_dma_word_data[31:0]``, ``pool_dma_word_bad``;
 ``pool_dma_avail[32:0]`` (at least 16 words, no held read waiting or being
-served); ``dma_pool_ring_on[32:0]`` (ring enabled with free entries).
+served); ``dma_pool_ring_on[32:0]`` (ring enabled, running and not full).
 ``pool_dma_req_ready`` is low in a cycle with a held-read take request. A
 grant is refused (``pool_dma_gnt_ok`` low) while a held read of the function
 waits or has claimed words not yet taken, so a ring take never reduces the
@@ -1462,7 +1486,9 @@ DMA ring engine, MSI-X and function control
 event pulse, no ready. ``sfe_health_event`` is PF vector 0 and
 ``ctl_msix_err`` (pulse) PF vector 1. ``dma_flr_done[32:0]`` marks functions
 with no ring work left in the engine (nothing staged, numbered or waiting to
-be sent) while ``ctl_flr_busy`` is set, and function control waits for it.
+be sent) while ``ctl_flr_busy`` is set, and ``msix_flr_done[32:0]`` marks
+functions in FLR with no message offered to the TX arbiter. Function control
+waits for both.
 The pool manager reports double-error words of ring grants as it does for
 held reads.
 

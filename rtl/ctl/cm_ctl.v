@@ -29,6 +29,7 @@ module cm_ctl (
     input  wire [ 32:0] hrt_flr_done,
     input  wire [ 32:0] pool_flr_done,
     input  wire [ 32:0] dma_flr_done,
+    input  wire [ 32:0] msix_flr_done,
     input  wire [ 32:0] txa_ctl_pending,
 
     // REPORTS
@@ -90,6 +91,7 @@ module cm_ctl (
       .hrt_flr_done   (hrt_flr_done),
       .pool_flr_done  (pool_flr_done),
       .dma_flr_done   (dma_flr_done),
+      .msix_flr_done  (msix_flr_done),
       .txa_ctl_pending(txa_ctl_pending),
       .ctl_flr_busy   (ctl_flr_busy),
       .ctl_func_ok    (ctl_func_ok),

@@ -9,6 +9,7 @@ module cm_ctl_flr (
     input  wire [32:0] hrt_flr_done,
     input  wire [32:0] pool_flr_done,
     input  wire [32:0] dma_flr_done,
+    input  wire [32:0] msix_flr_done,
     input  wire [32:0] txa_ctl_pending,
     output wire [32:0] ctl_flr_busy,
     output reg  [32:0] ctl_func_ok,
@@ -52,7 +53,8 @@ module cm_ctl_flr (
     for (f = 0; f < NFUNC; f = f + 1) begin : g_func
       localparam [5:0] FUNC = f;
       wire waited = &flr_wait_q[f];
-      wire units_done = waited && hrt_flr_done[f] && dma_flr_done[f] && flr_pool_q[f] &&
+      wire units_done = waited && hrt_flr_done[f] && dma_flr_done[f] && msix_flr_done[f] &&
+          flr_pool_q[f] &&
           !txa_ctl_pending[f];
       wire others_done = (f != 0) || !flr_vf_busy;
       wire exists = (f == 0) || (vf_enable && (num_vfs >= FUNC));

@@ -14,10 +14,11 @@ module cm_msix (
     output reg  [31:0] msix_rb_rdata,
 
     // SIDEBAND AND FUNCTION CONTROL
-    input wire [32:0] msix_en,
-    input wire [32:0] msix_fmask,
-    input wire [32:0] bus_master_en,
-    input wire [32:0] ctl_flr_busy,
+    input  wire [32:0] msix_en,
+    input  wire [32:0] msix_fmask,
+    input  wire [32:0] bus_master_en,
+    input  wire [32:0] ctl_flr_busy,
+    output reg  [32:0] msix_flr_done,
 
     // EVENTS
     input wire       dma_msix_valid,
@@ -252,6 +253,19 @@ module cm_msix (
     end else if (out_take) begin
       out_payload_q <= 1'b1;
       out_beat_q    <= {96'd0, out_data_q};
+    end
+  end
+
+  // FLR PROGRESS
+  // A message already offered to the arbiter cannot be withdrawn, so the FLR
+  // of its function waits until the arbiter takes it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msix_flr_done <= {NF{1'b0}};
+    end else begin
+      for (i = 0; i < NF; i = i + 1) begin
+        msix_flr_done[i] <= ctl_flr_busy[i] && !(out_valid_q && ({26'd0, out_index_q[IW-1:1]} == i));
+      end
     end
   end
 

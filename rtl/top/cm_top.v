@@ -32,14 +32,10 @@ module cm_top (
     // Sideband
     input  wire [ 32:0] flr_req,
     output wire [ 32:0] flr_done,
-    // Read by the DMA ring engine, MSI-X and the translation cache, which this
-    // build does not contain
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [ 32:0] bus_master_en,
     input  wire [ 32:0] msix_en,
     input  wire [ 32:0] msix_fmask,
     input  wire [ 32:0] ats_en,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire         vf_enable,
     input  wire [  5:0] num_vfs,
     input  wire [ 15:0] pf_rid,
@@ -78,6 +74,12 @@ module cm_top (
   wire [  31:0] pool_rb_rdata;
   wire          hrt_rb_hit;
   wire [  31:0] hrt_rb_rdata;
+  wire          dma_rb_hit;
+  wire [  31:0] dma_rb_rdata;
+  wire          msix_rb_hit;
+  wire [  31:0] msix_rb_rdata;
+  wire          atc_rb_hit;
+  wire [  31:0] atc_rb_rdata;
 
   // FUNCTION CONTROL
   wire [ 527:0] ctl_rid;
@@ -86,6 +88,8 @@ module cm_top (
   wire [  32:0] ctl_flr_busy;
   wire [  32:0] hrt_flr_done;
   wire [  32:0] pool_flr_done;
+  wire [  32:0] dma_flr_done;
+  wire [  32:0] msix_flr_done;
   wire [  32:0] txa_ctl_pending;
   wire          rxd_ctl_err_valid;
   wire [   5:0] rxd_ctl_err_func;
@@ -94,6 +98,10 @@ module cm_top (
   wire          pool_ctl_ded_valid;
   wire [   5:0] pool_ctl_ded_func;
   wire          cnd_ctl_kat_fail;
+  wire          atc_ctl_err_valid;
+  wire [   5:0] atc_ctl_err_func;
+  wire [ 127:0] atc_ctl_err_hdr;
+  wire          ctl_msix_err;
 
   // ENTROPY PATH
   wire [   3:0] sfe_cnd_blk_valid;
@@ -107,9 +115,7 @@ module cm_top (
   wire [   1:0] cnd_sfe_rel_src;
   wire [   1:0] cnd_sfe_rel_slot;
   wire [   7:0] sfe_src_state;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire          sfe_health_event;  // PF MSI-X vector 0, not in this build
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire          sfe_health_event;
   wire          cnd_pool_valid;
   wire          pool_cnd_ready;
   wire [ 255:0] cnd_pool_digest;
@@ -142,20 +148,53 @@ module cm_top (
   wire [  32:0] pool_hrt_nonempty;
   wire [ 329:0] pool_hrt_level;
   wire [  32:0] hrt_pool_wait;
+  wire [  32:0] hrt_pool_claim;
   wire          hrt_pool_act_valid;
   wire [   5:0] hrt_pool_act_func;
 
-  // DMA PORT OF THE POOL
-  // The DMA ring engine is not part of this build, so its requests are tied off.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // RINGS
+  wire          dma_pool_req_valid;
   wire          pool_dma_req_ready;
+  wire [   5:0] dma_pool_req_func;
   wire          pool_dma_gnt_valid;
   wire          pool_dma_gnt_ok;
   wire          pool_dma_word_valid;
   wire [  31:0] pool_dma_word_data;
   wire          pool_dma_word_bad;
   wire [  32:0] pool_dma_avail;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  32:0] dma_pool_ring_on;
+  wire          dma_msix_valid;
+  wire [   5:0] dma_msix_func;
+  wire          dma_msix_vec;
+
+  // TRANSLATION
+  // Both the ring engine and the cache see ATS enable through this one
+  // register, so a fall reaches them in the same cycle.
+  reg  [  32:0] ats_en_q;
+  wire          rxd_atc_valid;
+  wire          atc_rxd_ready;
+  wire          rxd_atc_sop;
+  wire          rxd_atc_eop;
+  wire [ 127:0] rxd_atc_data;
+  wire [   5:0] rxd_atc_func;
+  wire          dma_atc_lk_valid;
+  wire          atc_dma_lk_ready;
+  wire [   1:0] dma_atc_lk_kind;
+  wire [   5:0] dma_atc_lk_func;
+  wire [  51:0] dma_atc_lk_page;
+  wire          atc_dma_an_valid;
+  wire          atc_dma_an_hit;
+  wire          atc_dma_an_untr;
+  wire [  51:0] atc_dma_an_addr;
+  wire [   7:0] atc_dma_an_seq;
+  wire [  32:0] atc_dma_fill;
+  wire [  32:0] atc_dma_clear;
+  wire          atc_dma_stop_valid;
+  wire [   5:0] atc_dma_stop_func;
+  wire [   2:0] atc_dma_stop_cause;
+  wire [  51:0] atc_dma_stop_page;
+  wire [  32:0] dma_atc_ring_on;
+  wire [   7:0] dma_atc_oldest;
 
   // TX PRODUCERS
   wire          rxd_txa_valid;
@@ -168,27 +207,45 @@ module cm_top (
   wire          hrt_txa_sop;
   wire          hrt_txa_eop;
   wire [ 127:0] hrt_txa_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire          txa_pst_ready;
-  wire          txa_npr_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // TRANSLATION TRAFFIC
-  // The translation cache is not part of this build: translation completions
-  // and invalidate requests are taken and discarded so that RX never stalls.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire          rxd_atc_valid;
-  wire          rxd_atc_sop;
-  wire          rxd_atc_eop;
-  wire [ 127:0] rxd_atc_data;
-  wire [   5:0] rxd_atc_func;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire          hrt_txa_exp_valid;
+  wire          txa_hrt_exp_ready;
+  wire          hrt_txa_exp_sop;
+  wire          hrt_txa_exp_eop;
+  wire [ 127:0] hrt_txa_exp_data;
+  wire          dma_txa_valid;
+  wire          txa_dma_ready;
+  wire          dma_txa_sop;
+  wire          dma_txa_eop;
+  wire [ 127:0] dma_txa_data;
+  wire          msix_txa_valid;
+  wire          txa_msix_ready;
+  wire          msix_txa_sop;
+  wire          msix_txa_eop;
+  wire [ 127:0] msix_txa_data;
+  wire          atc_txa_inv_valid;
+  wire          txa_atc_inv_ready;
+  wire          atc_txa_inv_sop;
+  wire          atc_txa_inv_eop;
+  wire [ 127:0] atc_txa_inv_data;
+  wire          atc_txa_req_valid;
+  wire          txa_atc_req_ready;
+  wire          atc_txa_req_sop;
+  wire          atc_txa_req_eop;
+  wire [ 127:0] atc_txa_req_data;
 
   cm_rst_sync u_rst_sync (
       .clk(clk),
       .rst_n_async(rst_n),
       .rst_n_sync(rst_sync_n)
   );
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      ats_en_q <= 33'd0;
+    end else begin
+      ats_en_q <= ats_en;
+    end
+  end
 
   cm_rxd u_rxd (
       .clk(clk),
@@ -216,6 +273,12 @@ module cm_top (
       .pool_rb_rdata(pool_rb_rdata),
       .hrt_rb_hit(hrt_rb_hit),
       .hrt_rb_rdata(hrt_rb_rdata),
+      .dma_rb_hit(dma_rb_hit),
+      .dma_rb_rdata(dma_rb_rdata),
+      .msix_rb_hit(msix_rb_hit),
+      .msix_rb_rdata(msix_rb_rdata),
+      .atc_rb_hit(atc_rb_hit),
+      .atc_rb_rdata(atc_rb_rdata),
       .rxd_time(rxd_time),
       .rxd_hrt_valid(rxd_hrt_valid),
       .hrt_rxd_ready(hrt_rxd_ready),
@@ -234,7 +297,7 @@ module cm_top (
       .rxd_txa_eop(rxd_txa_eop),
       .rxd_txa_data(rxd_txa_data),
       .rxd_atc_valid(rxd_atc_valid),
-      .atc_rxd_ready(1'b1),
+      .atc_rxd_ready(atc_rxd_ready),
       .rxd_atc_sop(rxd_atc_sop),
       .rxd_atc_eop(rxd_atc_eop),
       .rxd_atc_data(rxd_atc_data),
@@ -270,6 +333,8 @@ module cm_top (
       .ctl_flr_busy(ctl_flr_busy),
       .hrt_flr_done(hrt_flr_done),
       .pool_flr_done(pool_flr_done),
+      .dma_flr_done(dma_flr_done),
+      .msix_flr_done(msix_flr_done),
       .txa_ctl_pending(txa_ctl_pending),
       .rxd_ctl_err_valid(rxd_ctl_err_valid),
       .rxd_ctl_err_func(rxd_ctl_err_func),
@@ -278,9 +343,10 @@ module cm_top (
       .pool_ctl_ded_valid(pool_ctl_ded_valid),
       .pool_ctl_ded_func(pool_ctl_ded_func),
       .cnd_ctl_kat_fail(cnd_ctl_kat_fail),
-      .atc_ctl_err_valid(1'b0),
-      .atc_ctl_err_func(6'd0),
-      .atc_ctl_err_hdr(128'd0),
+      .ctl_msix_err(ctl_msix_err),
+      .atc_ctl_err_valid(atc_ctl_err_valid),
+      .atc_ctl_err_func(atc_ctl_err_func),
+      .atc_ctl_err_hdr(atc_ctl_err_hdr),
       .rb_valid(rb_valid),
       .rb_write(rb_write),
       .rb_func(rb_func),
@@ -369,16 +435,17 @@ module cm_top (
       .hrt_pool_wait(hrt_pool_wait),
       .hrt_pool_act_valid(hrt_pool_act_valid),
       .hrt_pool_act_func(hrt_pool_act_func),
-      .dma_pool_req_valid(1'b0),
+      .hrt_pool_claim(hrt_pool_claim),
+      .dma_pool_req_valid(dma_pool_req_valid),
       .pool_dma_req_ready(pool_dma_req_ready),
-      .dma_pool_req_func(6'd0),
+      .dma_pool_req_func(dma_pool_req_func),
       .pool_dma_gnt_valid(pool_dma_gnt_valid),
       .pool_dma_gnt_ok(pool_dma_gnt_ok),
       .pool_dma_word_valid(pool_dma_word_valid),
       .pool_dma_word_data(pool_dma_word_data),
       .pool_dma_word_bad(pool_dma_word_bad),
       .pool_dma_avail(pool_dma_avail),
-      .dma_pool_ring_on(33'd0),
+      .dma_pool_ring_on(dma_pool_ring_on),
       .ctl_flr_busy(ctl_flr_busy),
       .pool_flr_done(pool_flr_done),
       .pool_ctl_ded_valid(pool_ctl_ded_valid),
@@ -421,8 +488,14 @@ module cm_top (
       .pool_hrt_nonempty(pool_hrt_nonempty),
       .pool_hrt_level(pool_hrt_level),
       .hrt_pool_wait(hrt_pool_wait),
+      .hrt_pool_claim(hrt_pool_claim),
       .hrt_pool_act_valid(hrt_pool_act_valid),
       .hrt_pool_act_func(hrt_pool_act_func),
+      .hrt_txa_exp_valid(hrt_txa_exp_valid),
+      .txa_hrt_exp_ready(txa_hrt_exp_ready),
+      .hrt_txa_exp_sop(hrt_txa_exp_sop),
+      .hrt_txa_exp_eop(hrt_txa_exp_eop),
+      .hrt_txa_exp_data(hrt_txa_exp_data),
       .hrt_txa_valid(hrt_txa_valid),
       .txa_hrt_ready(txa_hrt_ready),
       .hrt_txa_sop(hrt_txa_sop),
@@ -442,8 +515,140 @@ module cm_top (
       .hrt_rb_rdata(hrt_rb_rdata)
   );
 
-  // Posted and translation-request ports wait for the DMA ring engine, MSI-X
-  // and the translation cache.
+  cm_dma u_dma (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .rb_valid(rb_valid),
+      .rb_write(rb_write),
+      .rb_wdata(rb_wdata),
+      .rb_be(rb_be),
+      .rb_func(rb_func),
+      .rb_addr(rb_addr),
+      .dma_rb_hit(dma_rb_hit),
+      .dma_rb_rdata(dma_rb_rdata),
+      .bus_master_en(bus_master_en),
+      .ats_en(ats_en_q),
+      .ctl_flr_busy(ctl_flr_busy),
+      .dma_flr_done(dma_flr_done),
+      .dma_pool_req_valid(dma_pool_req_valid),
+      .pool_dma_req_ready(pool_dma_req_ready),
+      .dma_pool_req_func(dma_pool_req_func),
+      .pool_dma_gnt_valid(pool_dma_gnt_valid),
+      .pool_dma_gnt_ok(pool_dma_gnt_ok),
+      .pool_dma_word_valid(pool_dma_word_valid),
+      .pool_dma_word_data(pool_dma_word_data),
+      .pool_dma_word_bad(pool_dma_word_bad),
+      .pool_dma_avail(pool_dma_avail),
+      .dma_pool_ring_on(dma_pool_ring_on),
+      .dma_atc_lk_valid(dma_atc_lk_valid),
+      .atc_dma_lk_ready(atc_dma_lk_ready),
+      .dma_atc_lk_kind(dma_atc_lk_kind),
+      .dma_atc_lk_func(dma_atc_lk_func),
+      .dma_atc_lk_page(dma_atc_lk_page),
+      .atc_dma_an_valid(atc_dma_an_valid),
+      .atc_dma_an_hit(atc_dma_an_hit),
+      .atc_dma_an_untr(atc_dma_an_untr),
+      .atc_dma_an_addr(atc_dma_an_addr),
+      .atc_dma_an_seq(atc_dma_an_seq),
+      .atc_dma_fill(atc_dma_fill),
+      .atc_dma_clear(atc_dma_clear),
+      .atc_dma_stop_valid(atc_dma_stop_valid),
+      .atc_dma_stop_func(atc_dma_stop_func),
+      .atc_dma_stop_cause(atc_dma_stop_cause),
+      .atc_dma_stop_page(atc_dma_stop_page),
+      .dma_atc_ring_on(dma_atc_ring_on),
+      .dma_atc_oldest(dma_atc_oldest),
+      .dma_msix_valid(dma_msix_valid),
+      .dma_msix_func(dma_msix_func),
+      .dma_msix_vec(dma_msix_vec),
+      .dma_txa_valid(dma_txa_valid),
+      .txa_dma_ready(txa_dma_ready),
+      .dma_txa_sop(dma_txa_sop),
+      .dma_txa_eop(dma_txa_eop),
+      .dma_txa_data(dma_txa_data)
+  );
+
+  cm_atc u_atc (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .rb_valid(rb_valid),
+      .rb_write(rb_write),
+      .rb_wdata(rb_wdata),
+      .rb_be(rb_be),
+      .rb_func(rb_func),
+      .rb_addr(rb_addr),
+      .atc_rb_hit(atc_rb_hit),
+      .atc_rb_rdata(atc_rb_rdata),
+      .ats_en(ats_en_q),
+      .bus_master_en(bus_master_en),
+      .ctl_flr_busy(ctl_flr_busy),
+      .rxd_atc_valid(rxd_atc_valid),
+      .atc_rxd_ready(atc_rxd_ready),
+      .rxd_atc_sop(rxd_atc_sop),
+      .rxd_atc_eop(rxd_atc_eop),
+      .rxd_atc_data(rxd_atc_data),
+      .rxd_atc_func(rxd_atc_func),
+      .dma_atc_lk_valid(dma_atc_lk_valid),
+      .atc_dma_lk_ready(atc_dma_lk_ready),
+      .dma_atc_lk_kind(dma_atc_lk_kind),
+      .dma_atc_lk_func(dma_atc_lk_func),
+      .dma_atc_lk_page(dma_atc_lk_page),
+      .atc_dma_an_valid(atc_dma_an_valid),
+      .atc_dma_an_hit(atc_dma_an_hit),
+      .atc_dma_an_untr(atc_dma_an_untr),
+      .atc_dma_an_addr(atc_dma_an_addr),
+      .atc_dma_an_seq(atc_dma_an_seq),
+      .atc_dma_fill(atc_dma_fill),
+      .atc_dma_clear(atc_dma_clear),
+      .atc_dma_stop_valid(atc_dma_stop_valid),
+      .atc_dma_stop_func(atc_dma_stop_func),
+      .atc_dma_stop_cause(atc_dma_stop_cause),
+      .atc_dma_stop_page(atc_dma_stop_page),
+      .dma_atc_ring_on(dma_atc_ring_on),
+      .dma_atc_oldest(dma_atc_oldest),
+      .atc_txa_req_valid(atc_txa_req_valid),
+      .txa_atc_req_ready(txa_atc_req_ready),
+      .atc_txa_req_sop(atc_txa_req_sop),
+      .atc_txa_req_eop(atc_txa_req_eop),
+      .atc_txa_req_data(atc_txa_req_data),
+      .atc_txa_inv_valid(atc_txa_inv_valid),
+      .txa_atc_inv_ready(txa_atc_inv_ready),
+      .atc_txa_inv_sop(atc_txa_inv_sop),
+      .atc_txa_inv_eop(atc_txa_inv_eop),
+      .atc_txa_inv_data(atc_txa_inv_data),
+      .atc_ctl_err_valid(atc_ctl_err_valid),
+      .atc_ctl_err_func(atc_ctl_err_func),
+      .atc_ctl_err_hdr(atc_ctl_err_hdr)
+  );
+
+  cm_msix u_msix (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .rb_valid(rb_valid),
+      .rb_write(rb_write),
+      .rb_wdata(rb_wdata),
+      .rb_be(rb_be),
+      .rb_func(rb_func),
+      .rb_addr(rb_addr),
+      .msix_rb_hit(msix_rb_hit),
+      .msix_rb_rdata(msix_rb_rdata),
+      .msix_en(msix_en),
+      .msix_fmask(msix_fmask),
+      .bus_master_en(bus_master_en),
+      .ctl_flr_busy(ctl_flr_busy),
+      .msix_flr_done(msix_flr_done),
+      .dma_msix_valid(dma_msix_valid),
+      .dma_msix_func(dma_msix_func),
+      .dma_msix_vec(dma_msix_vec),
+      .sfe_health_event(sfe_health_event),
+      .ctl_msix_err(ctl_msix_err),
+      .msix_txa_valid(msix_txa_valid),
+      .txa_msix_ready(txa_msix_ready),
+      .msix_txa_sop(msix_txa_sop),
+      .msix_txa_eop(msix_txa_eop),
+      .msix_txa_data(msix_txa_data)
+  );
+
   cm_txa u_txa (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -474,16 +679,31 @@ module cm_top (
       .hrt_txa_sop(hrt_txa_sop),
       .hrt_txa_eop(hrt_txa_eop),
       .hrt_txa_data(hrt_txa_data),
-      .pst_txa_valid(1'b0),
-      .txa_pst_ready(txa_pst_ready),
-      .pst_txa_sop(1'b0),
-      .pst_txa_eop(1'b0),
-      .pst_txa_data(128'd0),
-      .npr_txa_valid(1'b0),
-      .txa_npr_ready(txa_npr_ready),
-      .npr_txa_sop(1'b0),
-      .npr_txa_eop(1'b0),
-      .npr_txa_data(128'd0),
+      .hrt_txa_exp_valid(hrt_txa_exp_valid),
+      .txa_hrt_exp_ready(txa_hrt_exp_ready),
+      .hrt_txa_exp_sop(hrt_txa_exp_sop),
+      .hrt_txa_exp_eop(hrt_txa_exp_eop),
+      .hrt_txa_exp_data(hrt_txa_exp_data),
+      .dma_txa_valid(dma_txa_valid),
+      .txa_dma_ready(txa_dma_ready),
+      .dma_txa_sop(dma_txa_sop),
+      .dma_txa_eop(dma_txa_eop),
+      .dma_txa_data(dma_txa_data),
+      .msix_txa_valid(msix_txa_valid),
+      .txa_msix_ready(txa_msix_ready),
+      .msix_txa_sop(msix_txa_sop),
+      .msix_txa_eop(msix_txa_eop),
+      .msix_txa_data(msix_txa_data),
+      .atc_txa_inv_valid(atc_txa_inv_valid),
+      .txa_atc_inv_ready(txa_atc_inv_ready),
+      .atc_txa_inv_sop(atc_txa_inv_sop),
+      .atc_txa_inv_eop(atc_txa_inv_eop),
+      .atc_txa_inv_data(atc_txa_inv_data),
+      .atc_txa_req_valid(atc_txa_req_valid),
+      .txa_atc_req_ready(txa_atc_req_ready),
+      .atc_txa_req_sop(atc_txa_req_sop),
+      .atc_txa_req_eop(atc_txa_req_eop),
+      .atc_txa_req_data(atc_txa_req_data),
       .ctl_rid(ctl_rid),
       .txa_ctl_pending(txa_ctl_pending)
   );

@@ -195,6 +195,7 @@ module tb_rxd;
       .hrt_flr_done      (hrt_flr_done),
       .pool_flr_done     (pool_flr_done),
       .dma_flr_done      ({33{1'b1}}),
+      .msix_flr_done     ({33{1'b1}}),
       .txa_ctl_pending   (txa_ctl_pending),
       .rxd_ctl_err_valid (rxd_ctl_err_valid),
       .rxd_ctl_err_func  (rxd_ctl_err_func),
