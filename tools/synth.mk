@@ -11,3 +11,11 @@ synth-unit:
 	@rm -rf $(SYNTH_UNIT_DIR) && mkdir -p $(SYNTH_UNIT_DIR)
 	set -o pipefail; cd $(SYNTH_UNIT_DIR) && $(SYNTH) $(ROOT)/tools/synth_unit.tcl $(UNIT) $(SYNTH_UNIT_LIST) $(ROOT)/syn/unit.sdc $(SYNTH_UNIT_DIR) 2>&1 | tee synth.log
 	@echo "worst path: $(SYNTH_UNIT_DIR)/worst_path.txt"
+
+# Whole design at full size: worst path, estimate, area and the worst slack of
+# each unit
+.PHONY: synth
+
+synth:
+	$(MAKE) synth-unit UNIT=cm_top
+	python3 $(ROOT)/tools/unit_slack.py $(BUILD)/synth_cm_top/endpoints_all.txt | tee $(BUILD)/synth_cm_top/unit_slack.txt

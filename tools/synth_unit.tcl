@@ -54,6 +54,7 @@ write_verilog $out_dir/$top.v
 report_checks -path_count 1 > $out_dir/worst_path.txt
 report_estimate -path_count 3 > $out_dir/estimate.txt
 report_checks -path_count 20 -format end > $out_dir/endpoints.txt
+report_checks -path_count 20000 -format end > $out_dir/endpoints_all.txt
 report_design_area > $out_dir/area.txt
 report_cell_usage > $out_dir/cells.txt
 report_wns
