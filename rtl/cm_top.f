@@ -24,6 +24,7 @@ pool/cm_pool.v
 hrt/cm_hrt_entries.v
 hrt/cm_hrt_cpl.v
 hrt/cm_hrt_regs.v
+hrt/cm_hrt_exp.v
 hrt/cm_hrt.v
 rxd/cm_rxd_parse.v
 rxd/cm_rxd_atcq.v
@@ -35,9 +36,23 @@ ctl/cm_ctl_rid.v
 ctl/cm_ctl_flr.v
 ctl/cm_ctl_errq.v
 ctl/cm_ctl.v
+dma/cm_dma_pick.v
+dma/cm_dma_regs.v
+dma/cm_dma_ring.v
+dma/cm_dma_stage.v
+dma/cm_dma_out.v
+dma/cm_dma.v
+msix/cm_msix.v
+atc/cm_atc_rx.v
+atc/cm_atc_regs.v
+atc/cm_atc_look.v
+atc/cm_atc_slots.v
+atc/cm_atc_inval.v
+atc/cm_atc.v
 txa/cm_txa_hdr.v
 txa/cm_txa_port.v
 txa/cm_txa_cred.v
 txa/cm_txa_arb.v
+txa/cm_txa_pmux.v
 txa/cm_txa.v
 top/cm_top.v

@@ -1,0 +1,268 @@
+// Assertions on the DMA ring engine's handshakes, staging buffers and output queue.
+module cm_dma_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [32:0] ctl_flr_busy,
+    input logic [32:0] dma_flr_done,
+
+    input logic       dma_pool_req_valid,
+    input logic       pool_dma_req_ready,
+    input logic [5:0] dma_pool_req_func,
+
+    input logic        dma_atc_lk_valid,
+    input logic        atc_dma_lk_ready,
+    input logic [ 1:0] dma_atc_lk_kind,
+    input logic [ 5:0] dma_atc_lk_func,
+    input logic [51:0] dma_atc_lk_page,
+    input logic        atc_dma_an_valid,
+    input logic        atc_dma_an_hit,
+    input logic [ 7:0] atc_dma_an_seq,
+    input logic [ 7:0] dma_atc_oldest,
+    input logic        answer_valid_s2,
+    input logic [ 1:0] answer_kind_s2,
+
+    input logic       dma_msix_valid,
+    input logic [5:0] dma_msix_func,
+
+    input logic         dma_txa_valid,
+    input logic         txa_dma_ready,
+    input logic         dma_txa_sop,
+    input logic         dma_txa_eop,
+    input logic [127:0] dma_txa_data
+);
+
+  // POOL REQUESTS
+  a_pool_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_pool_req_valid && !pool_dma_req_ready |=> dma_pool_req_valid && $stable(
+      dma_pool_req_func
+  ))
+  else $error("cm_dma: pool request dropped or changed while stalled");
+
+  a_pool_req_func :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_pool_req_valid |-> dma_pool_req_func != 6'd0 && dma_pool_req_func <= 6'd32)
+  else $error("cm_dma: pool request for function %0d", dma_pool_req_func);
+
+  // LOOKUPS
+  a_lk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_atc_lk_valid && !atc_dma_lk_ready |=> dma_atc_lk_valid && $stable(
+      dma_atc_lk_kind
+  ) && $stable(
+      dma_atc_lk_func
+  ) && $stable(
+      dma_atc_lk_page
+  ))
+  else $error("cm_dma: lookup dropped or changed while stalled");
+
+  a_lk_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_atc_lk_valid |-> dma_atc_lk_kind != 2'd3)
+  else $error("cm_dma: lookup of kind 3");
+
+  a_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) atc_dma_an_valid |-> answer_valid_s2)
+  else $error("cm_dma: lookup answer without a request two cycles before");
+
+  a_answer_given :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_valid_s2 |-> atc_dma_an_valid)
+  else $error("cm_dma: lookup request not answered two cycles later");
+
+  // WRITE NUMBERS
+  // Numbers are given one per final hit and retire in the same order, and at
+  // most two writes are staged, so no more than two are ever outstanding.
+  logic [7:0] given_q;
+  wire final_hit = answer_valid_s2 && answer_kind_s2 == 2'd1 && atc_dma_an_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      given_q <= 8'd0;
+    end else if (final_hit) begin
+      given_q <= given_q + 8'd1;
+    end
+  end
+
+  a_seq_order :
+  assert property (@(posedge clk) disable iff (!rst_n) final_hit |-> atc_dma_an_seq == given_q)
+  else $error("cm_dma: write number %0d, expected %0d", atc_dma_an_seq, given_q);
+
+  a_retire_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 8'(given_q - dma_atc_oldest) <= 8'd2)
+  else $error("cm_dma: %0d numbers given, %0d retired", given_q, dma_atc_oldest);
+
+  a_retire_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_atc_oldest == $past(dma_atc_oldest) || dma_atc_oldest == 8'($past(dma_atc_oldest) + 1))
+  else $error("cm_dma: more than one number retired in a cycle");
+
+  // MSI-X AND FLR
+  a_msix_func :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_msix_valid |-> dma_msix_func != 6'd0 && dma_msix_func <= 6'd32)
+  else $error("cm_dma: MSI-X request for function %0d", dma_msix_func);
+
+  a_flr_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (dma_flr_done & ~ctl_flr_busy) == '0)
+  else $error("cm_dma: FLR done without FLR");
+
+  // TX PORT
+  logic inside_q;
+  logic [2:0] beats_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inside_q <= 1'b0;
+      beats_q  <= 3'd0;
+    end else if (dma_txa_valid && txa_dma_ready) begin
+      inside_q <= !dma_txa_eop;
+      beats_q  <= dma_txa_eop ? 3'd0 : beats_q + 3'd1;
+    end
+  end
+
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_txa_valid && !txa_dma_ready |=> dma_txa_valid && $stable(
+      dma_txa_sop
+  ) && $stable(
+      dma_txa_eop
+  ) && $stable(
+      dma_txa_data
+  ))
+  else $error("cm_dma: TX beat withdrawn or changed while stalled");
+
+  a_tx_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_txa_valid |-> dma_txa_sop == !inside_q)
+  else $error("cm_dma: sop out of place");
+
+  a_tx_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) inside_q |-> dma_txa_valid)
+  else $error("cm_dma: valid dropped inside a TLP");
+
+  // A ring write is a descriptor and four payload beats, a write-back a
+  // descriptor and one.
+  a_tx_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_txa_valid && dma_txa_sop |-> dma_txa_data[24:15] == 10'd16 || dma_txa_data[24:15] == 10'd2)
+  else $error("cm_dma: write of %0d DW", dma_txa_data[24:15]);
+
+  a_tx_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_txa_valid && dma_txa_eop |-> beats_q == 3'd4 || beats_q == 3'd1)
+  else $error("cm_dma: TLP of %0d beats", beats_q + 3'd1);
+
+endmodule
+
+// Staging buffers: one entry per ring, grants and words only when expected.
+module cm_dma_stage_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] state0,
+    input logic [2:0] state1,
+    input logic [4:0] ring0,
+    input logic [4:0] ring1,
+    input logic [1:0] grant_count_q,
+    input logic [1:0] fill_count_q,
+    input logic       pool_dma_gnt_valid,
+    input logic       pool_dma_word_valid,
+    input logic       final_answer,
+    input logic       final_busy_q
+);
+
+  a_one_entry_per_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state0 != 3'd0 && state1 != 3'd0 |-> ring0 != ring1)
+  else $error("cm_dma: two staged entries of ring %0d", ring0);
+
+  a_grant_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_dma_gnt_valid |-> grant_count_q != 2'd0)
+  else $error("cm_dma: pool grant with no request out");
+
+  a_word_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_dma_word_valid |-> fill_count_q != 2'd0)
+  else $error("cm_dma: pool word with no grant to fill");
+
+  a_final_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) final_answer |-> final_busy_q)
+  else $error("cm_dma: final answer with no final lookup out");
+
+endmodule
+
+// Output queue: bounded, and a full queue is never written.
+module cm_dma_out_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] count_q,
+    input logic       stage_valid,
+    input logic       wb_accept,
+    input logic       pop,
+    input logic       reserve
+);
+
+  a_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q + 3'(reserve) <= 3'd4)
+  else $error("cm_dma: output queue holds %0d with %0d reserved", count_q, reserve);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stage_valid || wb_accept) && count_q == 3'd4 |-> pop)
+  else $error("cm_dma: write into a full output queue");
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stage_valid && wb_accept))
+  else $error("cm_dma: two output queue writes in one cycle");
+
+endmodule
+
+bind cm_dma cm_dma_chk u_cm_dma_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctl_flr_busy      (ctl_flr_busy),
+    .dma_flr_done      (dma_flr_done),
+    .dma_pool_req_valid(dma_pool_req_valid),
+    .pool_dma_req_ready(pool_dma_req_ready),
+    .dma_pool_req_func (dma_pool_req_func),
+    .dma_atc_lk_valid  (dma_atc_lk_valid),
+    .atc_dma_lk_ready  (atc_dma_lk_ready),
+    .dma_atc_lk_kind   (dma_atc_lk_kind),
+    .dma_atc_lk_func   (dma_atc_lk_func),
+    .dma_atc_lk_page   (dma_atc_lk_page),
+    .atc_dma_an_valid  (atc_dma_an_valid),
+    .atc_dma_an_hit    (atc_dma_an_hit),
+    .atc_dma_an_seq    (atc_dma_an_seq),
+    .dma_atc_oldest    (dma_atc_oldest),
+    .answer_valid_s2       (answer_valid_s2),
+    .answer_kind_s2        (answer_kind_s2),
+    .dma_msix_valid    (dma_msix_valid),
+    .dma_msix_func     (dma_msix_func),
+    .dma_txa_valid     (dma_txa_valid),
+    .txa_dma_ready     (txa_dma_ready),
+    .dma_txa_sop       (dma_txa_sop),
+    .dma_txa_eop       (dma_txa_eop),
+    .dma_txa_data      (dma_txa_data)
+);
+
+bind cm_dma_stage cm_dma_stage_chk u_cm_dma_stage_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .state0             (state_q[0]),
+    .state1             (state_q[1]),
+    .ring0              (ring_q[0]),
+    .ring1              (ring_q[1]),
+    .grant_count_q      (grant_count_q),
+    .fill_count_q       (fill_count_q),
+    .pool_dma_gnt_valid (pool_dma_gnt_valid),
+    .pool_dma_word_valid(pool_dma_word_valid),
+    .final_answer         (final_answer),
+    .final_busy_q         (final_busy_q)
+);
+
+bind cm_dma_out cm_dma_out_chk u_cm_dma_out_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .count_q (count_q),
+    .stage_valid (stage_valid),
+    .wb_accept(wb_accept),
+    .pop     (pop),
+    .reserve (reserve)
+);
