@@ -183,8 +183,10 @@ module cm_atc_chk (
 
   // RESET
   // Outputs are checked from the second edge in reset, once the flops have
-  // been cleared.
+  // been cleared. The flag starts clear, because flops that start from a
+  // random state see no reset edge when the reset net starts low.
   logic in_reset_q;
+  initial in_reset_q = 1'b0;
 
   always @(posedge clk) begin
     in_reset_q <= !rst_n;

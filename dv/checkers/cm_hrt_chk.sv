@@ -30,6 +30,8 @@ module cm_hrt_chk (
     input logic [ 31:0] entry_valid,
     input logic [ 31:0] entry_taken,
     input logic [ 31:0] entry_freed,
+    input logic [ 31:0] entry_pick_freed,
+    input logic [ 31:0] entry_lane_freed,
     input logic [ 32:0] hrt_pool_wait,
     input logic [ 32:0] hrt_pool_claim,
 
@@ -138,11 +140,15 @@ module cm_hrt_chk (
   ))
   else $error("cm_hrt: entry taken twice");
 
+  // The normal pick and the expired lane may each free one entry in a cycle,
+  // never the same one.
   a_pick_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       (entry_freed & ~entry_valid) == 32'd0 && $onehot0(
-      entry_freed
-  ))
+      entry_pick_freed
+  ) && $onehot0(
+      entry_lane_freed
+  ) && (entry_pick_freed & entry_lane_freed) == 32'd0)
   else $error("cm_hrt: completion for an entry that is not held");
 
   a_held_count :
@@ -250,6 +256,8 @@ bind cm_hrt cm_hrt_chk u_cm_hrt_chk (
     .entry_valid(u_entries.valid_q),
     .entry_taken(u_entries.taken),
     .entry_freed(u_entries.freed),
+    .entry_pick_freed(u_entries.pick_fire ? u_entries.pick_vec : 32'd0),
+    .entry_lane_freed(u_entries.lane_fire ? u_entries.lane_vec : 32'd0),
     .hrt_pool_wait(hrt_pool_wait),
     .hrt_pool_claim(hrt_pool_claim),
     .hrt_txa_exp_valid(hrt_txa_exp_valid),

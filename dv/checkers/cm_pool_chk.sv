@@ -113,7 +113,10 @@ module cm_pool_chk (
   else $error("pool shown non-empty while being zeroized");
 
   a_flr_done :
-  assert property (@(posedge clk) disable iff (!rst_n) (pool_flr_done & ~ctl_flr_busy) == '0)
+  // The done flags are registered, so they may outlast the busy flag by the
+  // cycle in which function control sees them and ends the FLR.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pool_flr_done & ~ctl_flr_busy & ~$past(ctl_flr_busy)) == '0)
   else $error("pool_flr_done without FLR");
 
   // RING TAKES AGAINST HELD-READ CLAIMS

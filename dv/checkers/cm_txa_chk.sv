@@ -65,8 +65,18 @@ module cm_txa_chk #(
   else $error("cm_txa: sop inside a TLP");
 
   // RESET
+  // Checked from the second edge in reset. Flops that start from a random
+  // state see no reset edge when the reset net starts low, and clear only at
+  // the first clock edge.
+  logic reset_held;
+  initial reset_held = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    reset_held <= !rst_n;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && reset_held) begin
       a_reset_quiet :
       assert (!tx_valid && in_ready == '0)
       else $error("cm_txa: transfer offered or taken in reset");

@@ -2,4 +2,5 @@
 +incdir+../../models
 +incdir+../top
 ../../models/cm_top_if.sv
+-F ../../checkers/units.f
 tb_review.sv

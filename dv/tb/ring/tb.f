@@ -5,4 +5,5 @@
 ../../models/cm_top_if.sv
 ../../models/cm_dv_pkg.sv
 ../../checkers/cm_top_chk.sv
+-F ../../checkers/units.f
 tb_ring.sv

@@ -1,0 +1,11 @@
+cm_fifo_chk.sv
+cm_sfe_chk.sv
+cm_cnd_chk.sv
+cm_pool_chk.sv
+cm_hrt_chk.sv
+cm_rxd_chk.sv
+cm_ctl_chk.sv
+cm_txa_chk.sv
+cm_dma_chk.sv
+cm_msix_chk.sv
+cm_atc_chk.sv
