@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Draws COUNT one-line faults in UNIT's RTL and appends them to the mutant table.
 # Usage: dv/mutants/draw.sh UNIT COUNT TEST [SEED]
+# CLASS=data or CLASS=control draws from one class only, to keep the table
+# half control over all units.
 set -euo pipefail
 unit=$1
 count=$2
@@ -34,10 +36,14 @@ code_re=" == | != | && | \|\| | < | >= | \+ | - |1'b1|1'b0|\(!| & | \| |~"
 rng() { openssl enc -aes-256-ctr -pass pass:"$1" -nosalt </dev/zero 2>/dev/null; }
 
 candidates=$(grep -nE "$code_re" rtl/"$unit"/*.v |
-  grep -vE ':[0-9]+:\s*(//|localparam|parameter|input|output|wire\s*\[|reg\s*\[|`)' || true)
+  grep -vE ':[0-9]+:\s*(//|localparam|parameter|input|output|wire\s*\[|reg\s*\[|`|for\s*\()' || true)
 control=$(grep -E "$control_re" <<<"$candidates" || true)
 data=$(grep -vE "$control_re" <<<"$candidates" || true)
 n_control=$(((count + 1) / 2))
+case ${CLASS:-} in
+  data) n_control=0 ;;
+  control) n_control=$count ;;
+esac
 n_data=$((count - n_control))
 picked=$( (shuf -n "$n_control" --random-source=<(rng "$seed-c") <<<"$control"
   shuf -n "$n_data" --random-source=<(rng "$seed-d") <<<"$data") | grep -v '^$' || true)
