@@ -22,8 +22,9 @@ module cm_txa_pmux (
   localparam BEAT_W = 128;
 
   // LOCK
-  // A producer keeps the port from its first beat to its last, so TLPs never
-  // interleave in the posted queue.
+  // A producer keeps the port from the cycle its first beat is offered to its
+  // last beat, so TLPs never interleave in the posted queue and an offered
+  // beat stays on the port until it is taken.
   reg           locked_q;
   reg     [1:0] lock_index_q;
   reg     [1:0] last_index_q;
@@ -72,12 +73,12 @@ module cm_txa_pmux (
       locked_q     <= 1'b0;
       lock_index_q <= 2'd0;
       last_index_q <= PRODUCERS[1:0] - 2'd1;
-    end else if (accept) begin
-      locked_q     <= !out_eop;
+    end else if (accept && out_eop) begin
+      locked_q     <= 1'b0;
+      last_index_q <= select;
+    end else if (select_valid) begin
+      locked_q     <= 1'b1;
       lock_index_q <= select;
-      if (out_eop) begin
-        last_index_q <= select;
-      end
     end
   end
 
