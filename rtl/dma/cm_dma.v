@@ -251,6 +251,7 @@ module cm_dma (
   // marked in flight at the pick, and its producer cannot move until then.
   wire          alloc_ready;
   wire          sched_valid;
+  wire [NR-1:0] sched_grant;
   wire [   4:0] sched_ring;
   reg           pick_valid_q;
   reg  [   4:0] pick_ring_q;
@@ -269,6 +270,7 @@ module cm_dma (
       .req  (ready),
       .take (pick_go),
       .valid(sched_valid),
+      .grant(sched_grant),
       .index(sched_ring)
   );
 
@@ -284,7 +286,7 @@ module cm_dma (
     end
   end
 
-  assign alloc = pick_go ? ({{(NR - 1) {1'b0}}, 1'b1} << sched_ring) : {NR{1'b0}};
+  assign alloc = pick_go ? sched_grant : {NR{1'b0}};
   assign pick_end = pick_drop ? ({{(NR - 1) {1'b0}}, 1'b1} << pick_ring_q) : {NR{1'b0}};
 
   // STAGING
@@ -369,6 +371,9 @@ module cm_dma (
 
   assign final_take = lk_load && final_valid;
 
+  wire [NR-1:0] probe_grant;
+  wire [NR-1:0] prefetch_grant;
+
   cm_dma_pick #(
       .N (NR),
       .IW(5)
@@ -378,6 +383,7 @@ module cm_dma (
       .req  (need_probe),
       .take (probe_go),
       .valid(probe_valid),
+      .grant(probe_grant),
       .index(probe_ring)
   );
 
@@ -390,10 +396,11 @@ module cm_dma (
       .req  (need_prefetch),
       .take (prefetch_pick_go),
       .valid(prefetch_valid),
+      .grant(prefetch_grant),
       .index(prefetch_ring)
   );
 
-  assign probe_load = probe_go ? ({{(NR - 1) {1'b0}}, 1'b1} << probe_ring) : {NR{1'b0}};
+  assign probe_load = probe_go ? probe_grant : {NR{1'b0}};
 
   // A prefetch waits in a register of its own, so the page sum starts from a
   // flop and not from the pick.
@@ -409,8 +416,7 @@ module cm_dma (
     end
   end
 
-  assign prefetch_load = prefetch_pick_go ? ({{(NR - 1) {1'b0}}, 1'b1} << prefetch_ring) :
-                                            {NR{1'b0}};
+  assign prefetch_load = prefetch_pick_go ? prefetch_grant : {NR{1'b0}};
 
   // The ring base is aligned to the ring size, so index bits OR into it.
   wire [51:0] probe_base = base_flat[probe_ring*58+6+:52];
@@ -499,6 +505,8 @@ module cm_dma (
   reg  [4:0] wb_hold_ring_q;
   wire       wb_pick_go = wb_pick_valid && !wb_hold_q;
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The queue takes the ring number only.
   cm_dma_pick #(
       .N (NR),
       .IW(5)
@@ -508,8 +516,10 @@ module cm_dma (
       .req  (wb_due),
       .take (wb_pick_go),
       .valid(wb_pick_valid),
+      .grant(),
       .index(wb_pick_ring)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

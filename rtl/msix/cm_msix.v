@@ -133,13 +133,17 @@ module cm_msix (
   // OUTPUT STAGE
   reg out_valid_q;
   reg out_payload_q;  // the payload beat is offered
+  // The vector bit of the index is read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [IW-1:0] out_index_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [NV-1:0] out_hot_q;  // out_index_q as one bit, zero while idle
   reg [127:0] out_beat_q;
   reg [31:0] out_data_q;
 
   wire out_take = out_valid_q && txa_msix_ready;
   wire out_done = out_take && out_payload_q;
-  wire [NV-1:0] done_hot = out_done ? decode(out_index_q) : {NV{1'b0}};
+  wire [NV-1:0] done_hot = out_done ? out_hot_q : {NV{1'b0}};
 
   // PENDING BITS
   // An event in the cycle the last beat is taken wins over the clear, so the
@@ -169,39 +173,37 @@ module cm_msix (
   end
 
   // ROUND-ROBIN PICK
-  reg pick_valid_q;
-  reg [IW-1:0] pick_index_q;
+  // The pick is held one-hot to keep decoders off the request mask and the
+  // entry read. The lowest request above the last vector sent and the lowest
+  // overall are found side by side and chosen at the end.
+  reg [NV-1:0] pick_hot_q;  // zero while no pick is held
   reg [NV-1:0] pick_above_q;  // vectors after the last one sent
 
   // The held pick and the message on the port keep their pending bits until
   // the last beat is taken, so both are kept out of the request.
-  wire [NV-1:0] pick_hot = pick_valid_q ? decode(pick_index_q) : {NV{1'b0}};
-  wire [NV-1:0] out_hot = out_valid_q ? decode(out_index_q) : {NV{1'b0}};
-  wire [NV-1:0] request = sendable_q & ~pick_hot & ~out_hot;
+  wire [NV-1:0] request = sendable_q & ~pick_hot_q & ~out_hot_q;
   wire [NV-1:0] request_above = request & pick_above_q;
-  wire [NV-1:0] candidates = (|request_above) ? request_above : request;
-  wire [NV-1:0] grant_hot = candidates & ~(prefix_or(candidates) << 1);
+  wire [NV-1:0] first_above = request_above & ~(prefix_or(request_above) << 1);
+  wire [NV-1:0] first_any = request & ~(prefix_or(request) << 1);
+  wire [NV-1:0] grant_hot = (|request_above) ? first_above : first_any;
+  wire [IW-1:0] pick_index = encode(pick_hot_q);
 
   // A pick is held until it is built or no longer sendable.
   wire [NV-1:0] ready_now = pending_q & ~table_mask_q & allow_vec;
-  wire pick_ok = |(pick_hot & ready_now);
+  wire pick_ok = |(pick_hot_q & ready_now);
   wire build = pick_ok && (!out_valid_q || out_done);
   wire pick_load = !pick_ok || build;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_valid_q <= 1'b0;
-      pick_index_q <= {IW{1'b0}};
+      pick_hot_q   <= {NV{1'b0}};
       pick_above_q <= {NV{1'b0}};
     end else begin
       if (pick_load) begin
-        pick_valid_q <= |request;
-        pick_index_q <= encode(grant_hot);
+        pick_hot_q <= grant_hot;
       end
       if (build) begin
-        for (i = 0; i < NV; i = i + 1) begin
-          pick_above_q[i] <= (i > pick_index_q);
-        end
+        pick_above_q <= prefix_or(pick_hot_q) << 1;
       end
     end
   end
@@ -214,8 +216,8 @@ module cm_msix (
     pick_addr = 64'd0;
     pick_data = 32'd0;
     for (i = 0; i < NV; i = i + 1) begin
-      pick_addr = pick_addr | ({64{pick_hot[i]}} & {table_addr_hi_q[i], table_addr_lo_q[i]});
-      pick_data = pick_data | ({32{pick_hot[i]}} & table_data_q[i]);
+      pick_addr = pick_addr | ({64{pick_hot_q[i]}} & {table_addr_hi_q[i], table_addr_lo_q[i]});
+      pick_data = pick_data | ({32{pick_hot_q[i]}} & table_data_q[i]);
     end
   end
 
@@ -224,7 +226,7 @@ module cm_msix (
 
   always @(*) begin
     descriptor = 128'd0;
-    descriptor[CM_PD_FUNC_LO+:CM_FUNC_W] = pick_index_q[IW-1:1];
+    descriptor[CM_PD_FUNC_LO+:CM_FUNC_W] = pick_index[IW-1:1];
     descriptor[CM_PD_KIND] = 1'b0;
     descriptor[CM_PD_AT_LO+:2] = CM_AT_UNTRANSLATED;
     descriptor[CM_PD_LEN_LO+:10] = 10'd1;
@@ -239,17 +241,20 @@ module cm_msix (
       out_valid_q   <= 1'b0;
       out_payload_q <= 1'b0;
       out_index_q   <= {IW{1'b0}};
+      out_hot_q     <= {NV{1'b0}};
       out_beat_q    <= 128'd0;
       out_data_q    <= 32'd0;
     end else if (build) begin
       out_valid_q   <= 1'b1;
       out_payload_q <= 1'b0;
-      out_index_q   <= pick_index_q;
+      out_index_q   <= pick_index;
+      out_hot_q     <= pick_hot_q;
       out_beat_q    <= descriptor;
       out_data_q    <= pick_data;
     end else if (out_done) begin
       out_valid_q   <= 1'b0;
       out_payload_q <= 1'b0;
+      out_hot_q     <= {NV{1'b0}};
     end else if (out_take) begin
       out_payload_q <= 1'b1;
       out_beat_q    <= {96'd0, out_data_q};
@@ -275,29 +280,36 @@ module cm_msix (
   assign msix_txa_data  = out_beat_q;
 
   // MESSAGE COUNTS
+  // The count of the function is read in the cycle its last beat is taken
+  // and written back one cycle later, when the increment is the only logic
+  // left. Messages end at most every second cycle, so the value read cannot
+  // be stale. A count cleared by FLR in the read cycle is read as zero.
   reg count_valid_q;
-  reg [CM_FUNC_W-1:0] count_func_q;
+  reg [NF-1:0] count_hot_q;
+  reg [31:0] count_base_q;
+  reg [NF-1:0] out_func_hot;
+
+  wire [CM_FUNC_W-1:0] out_func = out_index_q[IW-1:1];
+
+  always @(*) begin
+    for (i = 0; i < NF; i = i + 1) begin
+      out_func_hot[i] = out_hot_q[2*i] | out_hot_q[2*i+1];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_valid_q <= 1'b0;
-      count_func_q  <= {CM_FUNC_W{1'b0}};
+      count_hot_q   <= {NF{1'b0}};
+      count_base_q  <= 32'd0;
     end else begin
       count_valid_q <= out_done;
-      count_func_q  <= out_index_q[IW-1:1];
+      count_hot_q   <= out_func_hot;
+      count_base_q  <= ctl_flr_busy[out_func] ? 32'd0 : msgs_q[out_func];
     end
   end
 
-  reg [31:0] count_sel;
-
-  always @(*) begin
-    count_sel = 32'd0;
-    for (i = 0; i < NF; i = i + 1) begin
-      count_sel = count_sel | ({32{{26'd0, count_func_q} == i}} & msgs_q[i]);
-    end
-  end
-
-  wire [31:0] count_next = count_sel + 32'd1;
+  wire [31:0] count_next = count_base_q + 32'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,7 +320,7 @@ module cm_msix (
       for (i = 0; i < NF; i = i + 1) begin
         if (ctl_flr_busy[i]) begin
           msgs_q[i] <= 32'd0;
-        end else if (count_valid_q && ({26'd0, count_func_q} == i)) begin
+        end else if (count_valid_q && count_hot_q[i]) begin
           msgs_q[i] <= count_next;
         end
       end
