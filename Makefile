@@ -63,3 +63,4 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 include dv/model/model.mk
+include dv/verilator.mk
