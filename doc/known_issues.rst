@@ -79,3 +79,37 @@ Weaknesses
 - The conditioner's rule that a source has one block 0 in a context at a
   time is not reached by any test (design review, S1).
 - Mutant M16, a reset value that no output can observe, is waived.
+
+Verilator
+=========
+
+Every bench but the health bench builds under Verilator with
+``make vl-<bench>``, where a bench is named by the prefix of its tests,
+and ``make vl-run-<test>`` runs one test with its own arguments and seed.
+Every test of the other benches passes there except the four below.
+
+- The health bench (``hl_*``) does not build, because ``poll_quars`` and
+  ``keep_reads`` are forked with a queue passed by ``ref``, which Verilator
+  refuses. Their queues can become bench variables, as ``flip_cycle`` did
+  in the named bench.
+- ``sfe_reset`` fails under Verilator, and in the simulator with seeds 3, 4
+  and 7. After the reset in mid-traffic every source delivers one healthy
+  window fewer than the reference in the bench counts. The cause is not
+  known yet.
+- ``atc_sweep`` fails under Verilator, and in the simulator with seed 2.
+  Once TX stops holding the invalidate completions, 22 invalidates stay
+  open and none completes before the bench gives up.
+- ``rec_flr_steps`` fails under Verilator, where a register read of VF 5
+  gets no completion within 4,000 cycles, but passes in the simulator. It
+  is not yet known whether the seed or Verilator is the cause.
+- ``rec_flr_share`` compares against the deliveries of
+  ``rec_flr_share_nf``, so that run must come first in the same build
+  folder.
+- When one process makes two non-blocking writes to a variable in the same
+  time step, Verilator keeps the first (Verilator issue 8346). A driver
+  must not clear a signal at the end of one transfer and set it again for
+  the next in the same step, which is why the review bench clears its RX
+  bus on the falling edge.
+- A random start state (``random_init``) reaches every 4-state variable
+  under Verilator, testbench variables included, not only the unit under
+  test.

@@ -149,8 +149,73 @@ Every ring test also checks: entries at RING_BASE + 64i in producer order,
 write-back DW0 and DW1, at most 8 entries per write-back, each message
 after an event of its vector and to its table entry, nothing from a
 stopped ring after 400 cycles, and the counters once the sources are quiet.
-PF vector 1 is not provoked by a known-answer failure, because the test
-vectors are fixed inside the conditioner.
+PF vector 1 after a known-answer failure is checked by hl_kat.
+
+Resets and recovery
+===================
+
+The recovery bench (``dv/tb/recovery``) runs the ring bench's host memory and
+drivers with FLRs, resets, source recovers and zeroizes in traffic. For every
+FLR it checks that ``flr_done`` comes within 4,000 cycles, that every read of
+the function open at ``flr_req`` is answered before ``flr_done`` (empty with
+the reset flag unless its words were taken earlier), that the host receives
+no posted TLP of the function from the cycle ``flr_done`` is seen, and that
+all 512 words of the function's pool are zero words in that cycle. Requests
+sent during the FLR must get UR, and the first register access after
+``flr_done`` must find FN_LEVEL at 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - rec_flr_steps
+     - FLR of a VF whose ring runs behind held-back posted credits, with
+       four held reads waiting and its threshold vector pending while
+       masked: the checks above, then every function register, ring
+       register, table entry and PBA DW at its reset value, and the ring
+       runs again once programmed
+   * - rec_flr_steps_pf
+     - PF FLR with twelve rings and four readers running: the checks above
+       for every function, POOL_CFG and HRT_CFG back at reset; then VF
+       Enable falling with the rings running again: GLB_VF bit 9 clear
+       within 4,000 cycles, every VF pool zero, no VF TLP after that
+   * - rec_flr_refill
+     - six rounds in which a ring VF and a reading VF wait on the first
+       refills after the sources resume, with the ring VF reset at a later
+       offset each round: a read of the other VF waiting at ``flr_req`` with
+       600 cycles or more to its deadline is served with words
+   * - rec_flr_share
+     - 32 VFs saturating at weights 1 to 8, even VFs ring-fed and odd VFs
+       reading, FLR of VF 6 after 60,000 cycles; compared with the same seed
+       without the FLR (``rec_flr_share_nf``, run first): both runs must
+       agree up to ``flr_req``, and over the window from ``flr_req`` to
+       ``flr_done`` plus 4,096 refill cycles no other VF may lose more than
+       10% of the bytes it gets without the FLR
+   * - rec_flr_share_pf
+     - the same traffic with a PF FLR instead, the weights, rings and
+       readers set up again after ``flr_done``: FLR time within 4,000 cycles
+       and every VF served again before the run ends
+   * - rec_reset_traffic
+     - ``rst_n`` with held reads, ring writes, MSI-X messages and register
+       reads in flight: no port active while it is low, reads outstanding
+       at reset never completed, reads presented during reset taken in the
+       first cycle ``rx_ready`` is high and reading reset values, then rings,
+       messages and reads running again
+   * - rec_recover_rings
+     - recover of each source in turn with eight rings and four readers
+       running: SRC_STATE in the access after the command, a window read
+       right behind it, and every ring writing on
+   * - rec_zeroize_rings
+     - zeroize of one ring VF's pool and of every pool, twice each, polled
+       with a FN_LEVEL read of a ring VF behind each poll and a window read
+       after the last: no reset or busy flag on that read, every ring
+       writing on
+
+The entropy post-check runs after each of them, so a zero word, a repeated
+word or a word of a reset pool in any entry or read fails the test. The
+share, reset and zeroize tests start from a random state, and every test
+runs with limited posted credits returned after random delays.
 
 Translation cache
 =================
@@ -234,29 +299,179 @@ Every test checks the following:
      - the same with ``rst_n`` in traffic and a register read and a probe in
        the first cycle after it
 
+Translated rings
+================
+
+The ATS bench (``dv/tb/ats``) runs the rings of the ring bench with ATS on
+and a host translation agent in place of the page tables. The agent maps
+each function's IOVA space in blocks of 16 pages to host blocks that are
+never reused. It answers every translation request after a latency chosen
+per request, with success (W set, U once in a while, S ranges up to 64 KiB),
+W clear, UR, CA, no answer or a late answer, and sends invalidate requests
+at random or on the test's command. A page is moved by changing the map
+first and then invalidating its whole block, as an IOMMU does, and the old
+host pages die when the invalidate completion arrives. An invalidate may be
+queued ahead of completions that are still waiting at the host.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ats_basic
+     - one ring of 8 pages for 200,000 cycles with latencies up to 400
+       cycles, a plain and a moving invalidate and then random ones. The
+       next page is requested once the producer is in the second half of
+       its page, and requests per crossing, ATC_REQS and ATC_INVALS match
+   * - ats_cross
+     - six rounds in which the host builds an answer from the old map,
+       moves the block and invalidates it, with the invalidate ahead of the
+       completion in four rounds and behind it in two. No write reaches an
+       old page after the invalidate completion, and the page is requested
+       again
+   * - ats_wrap_fault
+     - five rings of two pages lose their base page while in the second
+       page, and the prefetch at the wrap gets W clear, UR, CA or no answer
+       twice, or W clear then CA, with ATC_TIMEOUT written as 100 (so it
+       holds 1,024). Each is retried once, within 64 cycles of a fault
+       answer or 1,024 cycles after an unanswered request, and shuts down
+       with cause 4, 5, 6, 7 and 7, RING_FAULT at the base, the status
+       write-back after the ring's data and vector 1 (ATC_FAULTS 10)
+   * - ats_dr1
+     - posted header credits held until a ring write waits behind them and
+       an invalidate drains, then FLR, ring disable or bus mastering off.
+       The invalidate completion comes once credits return, and at least
+       one write was dropped (DR1)
+   * - ats_dr2
+     - four late answers after a 1,024-cycle timeout while four other rings
+       keep the slots busy. A slot is reused before a late answer, each
+       late answer gets one unexpected-completion record, and its page is
+       never written (DR2, S6)
+   * - ats_dr10
+     - 32 rings of 4 pages for 2,100,000 cycles, each past the prefetch of
+       its third page with the cache exactly full, and no page requested
+       twice (DR10)
+   * - ats_r2
+     - ATS enable cleared three times while the host moves the ring's block
+       and set again 500 cycles later. Writes are untranslated while it is
+       low, and after it returns the page is requested again and no write
+       reaches the old pages (R2)
+   * - ats_r4
+     - two bursts of 13 invalidates to two functions, some moving pages,
+       with posted header credits held. RX never stalls over 8 cycles, every
+       ITag completes once after the release, and ATC_SWEEPS reaches 2 (R4).
+       In the second burst the swept function has a request open, whose
+       answer from the old map arrives after the sweep began. It is
+       discarded and the page is requested again
+   * - ats_throughput
+     - every VF ring-fed with ATS on and a translation latency of 2,000
+       cycles gives at least 0.95 bits per cycle over 200,000 cycles from
+       reset (DR9), and ATC_REQS and ATC_MISSES are printed
+   * - ats_random_s1 to _s3
+     - six rings with ATS on or off, random sizes and addresses, every
+       answer kind, latencies up to 3,000 cycles, a timeout of 4,096, random
+       and moving invalidates, ATS enable and bus mastering toggled, FLR,
+       unmatched completions, rings restarted after a fault shutdown, held
+       readers and register reads, random initial state
+
+Every ATS test also checks, beside the ring bench's checks:
+
+- A translated write goes to a host page that the agent granted to that
+  function, that has not died, and whose IOVA is the ring's next entry.
+- No translated write arrives more than 400 cycles after ATS enable falls,
+  and no untranslated ring entry arrives while ATS is on, except for a page
+  answered with U.
+- A translation request is a 4-DW MemRd of 2 DW with every byte enabled,
+  for a page of the function's ring. It reuses no slot that still waits for
+  its answer, nor the tag of a request that was never answered.
+- An invalidate completion goes to the agent's ID with a count of 1 and one
+  ITag bit, for an ITag open on that function, once. Every invalidate
+  completes within 40,000 cycles.
+- Every late or unmatched completion gets one unexpected-completion record,
+  and no other completion gets one.
+
+Health, errors and statistics
+=============================
+
+The health bench (``dv/tb/health``) uses the ring bench's host memory, and
+every test runs with rings, held reads and random posted and completion
+credits. Source failures come from the noise model, and the entropy
+post-check runs after each test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - hl_quarantine
+     - ten repetition-count and adaptive-proportion failures at random
+       window positions (two on the last sample) with two rings and two
+       readers running. SRC_QUARS counts each within 64 cycles, the source
+       goes DEGRADED with one more SRC_FAILS, CND_QDROPS lies between the
+       last-sample failures and SRC_QUARS, and no byte of a failing window
+       is delivered.
+   * - hl_all_failed
+     - the four sources stuck one after another. Each of the ten state
+       changes sends one PF vector 0 message, reads with every source
+       failed complete within 2,000 cycles and carry FFh as source states,
+       and the rings take nothing for 12,000 cycles once the pools are
+       spent and resume after SRC_CTRL recovers one source.
+   * - hl_kat
+     - known-answer failures at reset, on a rerun that stays broken and on
+       a rerun with words in the pools. CND_STATUS shows the failure,
+       reads are empty without the delivering flag once the pools are
+       drained, rings and CND_DIGESTS stay still, and each failure gives
+       one uncorrectable internal record of the PF and one PF vector 1
+       message (pending in the PBA until MSI-X is enabled). A passing
+       rerun brings delivery back.
+   * - hl_errors
+     - with err_ready low, double errors in a held read and a ring entry
+       and a malformed and a poisoned request fill the queue. Malformed and
+       poisoned translation completions and invalidate requests, an
+       unexpected translation completion and two more requests then set
+       pending bits, each with one PF vector 1 message. After release the
+       four records come in order, followed by one overflow record per
+       pending bit, lowest function first. A ring shutdown reaches the
+       VF's vector 1 and never the error port. GLB_ERR_SENT and GLB_ERR_OVF
+       match the records.
+   * - hl_stats
+     - held, busy and expired reads, rings with threshold messages, a
+       double error, a quarantine, bad requests and an unexpected
+       completion. With the sources quiet, FN_*, RING_*, HRT_*, GLB_ERR_*,
+       POOL_DED, POOL_SEC, ATC_* and SRC_SAMPLES, SRC_FAILS and SRC_QUARS
+       equal the models' counts, and 8 x CND_DIGESTS equals the words
+       granted or left in the pools, or one digest more.
+
+The quarantine itself is not visible at the ports, so we take the SRC_QUARS
+count as its observable. A PF read of SRC_QUARS is started every 2 to 6
+cycles around each failure, and a read accepted on RX more than 64 cycles
+after the failing sample's input cycle must return the new count. The input
+cycle is the cycle in which the failing sample is on ``src_bit`` with
+``src_valid`` high. With seed 61 the last read that still saw the old count
+was accepted no later than the input cycle, and the new count was returned
+within 19 cycles of it.
+
+CND_QDROPS is only checked over the whole test, because a quarantined
+digest can wait behind one that the pool manager holds and be dropped late.
+
+hl_kat breaks the known-answer test with a force on bit 0 of the round
+logic's ``e_low_s1`` in the conditioner, as cnd_kat_fail does in the unit
+bench. The path is kept in ``dv/tb/health/health_paths.svh``. The force
+would also corrupt windows that finish while it is held, so the sources
+pause before the rerun that fails with words in the pools. We read "reported
+once" as once per failed test run, so each of the three failures must give
+its own record and message.
+
 Planned
 =======
 
 These cases wait for the DMA ring engine, the translation cache and MSI-X.
 
-- Numbered writes dropped by FLR, ring shutdown and bus mastering off, each
-  followed by an invalidate request (DR1).
-- A late translation completion after a timeout, with its slot reused for
-  another page (DR2).
-- ATS enable cleared and set again with translations cached: no write uses
-  an old translation (R2).
-- Six or more invalidate requests while posted credits are withheld: RX
-  keeps accepting and every invalidate gets exactly one completion (R4).
-- An unexpected translation completion reported once (S6).
 - A completion for a page handed over in the cycle after an invalidation's
   clear, and a final lookup in the cycle of the clear or held behind a full
   output queue: no write uses the old translation after the invalidate
   completion (P1, P2). The protocol models document lists these cases with
   their stimulus.
-- A ring wrap whose next page faults, and an invalidation crossing an
-  outstanding request for the same page.
-- Throughput with four healthy sources and every function demanding, with
-  long translation latency (DR9, DR10), and fairness with 32 VFs at mixed
-  weights, each miss of 3% listed (DR15).
+- Fairness with 32 VFs at mixed weights, each miss of 3% listed (DR15).
 - An FLR with held reads and DMA in flight while another VF waits on the
   same refill.

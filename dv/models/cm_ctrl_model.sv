@@ -14,6 +14,16 @@ class cm_credit_return;
   int     amount;
 endclass
 
+// A TLP of the host agent, given as whole RX beats
+class cm_rx_beats extends cm_req;
+  bit [127:0] beats[$];
+
+  // Declared so that callers can pass a label, which the implicit constructor does not take
+  function new(string label = "");
+    super.new(label);
+  endfunction
+endclass
+
 class cm_ctrl_model;
   virtual cm_top_if vif;
   cm_ref_model ref_model;
@@ -33,6 +43,7 @@ class cm_ctrl_model;
   bit [3:0] silent_sources;  // sources that never give a sample
   int latency_bound = 2000;
   bit ded_possible;  // the test injects double errors, so a read may lose every word
+  bit old_words_ok;  // a known-answer rerun leaves earlier words in the pools, readable without the delivering flag
   int exact_margin = 100;  // decode time allowed before a held read counts as waiting
   bit drive_in_reset;  // present RX beats while rst_n is asserted
   int reset_hold_limit = 64;  // cycles from rst_n rising to rx_ready rising
@@ -222,11 +233,17 @@ class cm_ctrl_model;
     int lead = (r.prefixes != 0) ? 1 : 0;  // prefix beat ahead of the header
     int beats = lead + 1 + r.data_beats();
     cm_expect e;
+    cm_rx_beats raw;
+    if ($cast(raw, r)) begin
+      lead  = 0;
+      beats = raw.beats.size();
+    end
     for (int b = 0; b < beats; b++) begin
       vif.rx_valid <= 1;
       vif.rx_sop   <= b == 0;
       vif.rx_eop   <= b == beats - 1;
-      if (b < lead) vif.rx_data <= r.prefix_beat();
+      if (raw != null) vif.rx_data <= raw.beats[b];
+      else if (b < lead) vif.rx_data <= r.prefix_beat();
       else vif.rx_data <= (b == lead) ? r.header() : r.data_beat(b - lead - 1);
       vif.rx_func  <= r.func;
       do @(posedge vif.clk); while (!(vif.rst_n && vif.rx_ready) && (vif.rst_n || drive_in_reset));
@@ -435,7 +452,7 @@ class cm_ctrl_model;
   function void tx_done(cm_tx_tlp t);
     if (t.is_cpl()) check_cpl(t);
     else if (t.is_translation_request() && host_agent.take_request(t)) return;
-    else if (t.is_posted()) begin
+    else if (t.is_posted() || t.typ() [4:3] == 2'b10) begin
       host_agent.on_posted(t);
       host_mem.receive(t);
     end else if (!other_tlps_allowed) fail($sformatf("unexpected TLP on TX, DW0 %h", t.hdr[0]));
@@ -546,8 +563,10 @@ class cm_ctrl_model;
     e.first_cycle = t.first_cycle;
     if (e.reset) begin
       reset_seen++;
+      // A read past its deadline that is still being served when the FLR
+      // starts carries both flags
       if (!ref_model.reset_flag_ok(e)) fail($sformatf("%s: reset flag without FLR", what));
-      else if (bytes != 0 || busy || expired)
+      else if (bytes != 0 || busy)
         fail($sformatf("%s: reset completion with header %h, expected empty", what, h));
     end
 
@@ -582,7 +601,7 @@ class cm_ctrl_model;
       if (latency < CM_HRT_DEADLINE) fail($sformatf("%s: expired after %0d cycles", what, latency));
     end
     if (r.len == 1 && bytes != 0) fail($sformatf("%s: header-only read with data", what));
-    if (bytes > 0 && !h[CM_EH_CND_OK])
+    if (bytes > 0 && !h[CM_EH_CND_OK] && !old_words_ok)
       fail($sformatf("%s: data while the conditioner is not delivering", what));
     for (int w = 1 + bytes / 4; w < r.len; w++)
     if (t.payload[w] != 0) fail($sformatf("%s: fill DW%0d is %h", what, w, t.payload[w]));
@@ -647,6 +666,7 @@ class cm_ctrl_model;
         return;
       end
     end
+    if (host_agent.take_error(func, kind, vif.err_hdr_valid, vif.err_hdr)) return;
     fail($sformatf(
          "unexpected error record: function %0d type %0d header valid %0d header %h",
          func,

@@ -17,6 +17,11 @@ class cm_host_agent;
   virtual function void on_posted(cm_tx_tlp t);
   endfunction
 
+  // An error record no request explains; return 1 when it is the agent's
+  virtual function bit take_error(int func, int err_type, bit hdr_valid, bit [127:0] hdr);
+    return 0;
+  endfunction
+
   // rst_n asserted: everything in flight is lost
   virtual function void on_reset();
   endfunction

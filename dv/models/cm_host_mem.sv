@@ -140,6 +140,7 @@ class cm_host_mem;
   int grace = 400;  // cycles a write taken before a stop may still take to arrive
   int block_grace = 200;
   bit [11:0] message_page = 12'hFEE;  // address bits 31:20 of message space
+  bit xlat_agent;  // a translation agent judges translated writes and messages
 
   // STATE
   cm_ring_state ring[CM_NFUNC];
@@ -380,7 +381,7 @@ class cm_host_mem;
 
     // Messages are invalidate completions, the translation agent's to check
     if (t.typ() != CM_TYPE_MEM) begin
-      if (w.func < 0 || !ats_ever[w.func])
+      if (!xlat_agent && (w.func < 0 || !ats_ever[w.func]))
         fail($sformatf(
              "message TLP, DW0 %h, from function %0d that never had ATS on", t.hdr[0], w.func));
       return;
@@ -419,7 +420,7 @@ class cm_host_mem;
   // Translated addresses are the translation agent's to check
   function bit in_ring(cm_host_write w);
     cm_ring_state r = ring[w.func];
-    if (w.at == CM_AT_TRANSLATED && r.enable) return 1;
+    if (w.at == CM_AT_TRANSLATED && (r.enable || r.stop_cycle >= 0)) return 1;
     return w.addr >= r.base && w.addr < r.base + (64'd64 << r.k);
   endfunction
 
@@ -437,7 +438,7 @@ class cm_host_mem;
     w.index = r.entries;
     if (t.len() != 16 || t.hdr[1][7:0] != 8'hFF)
       fail($sformatf("%s: %0d DW, byte enables %h", where, t.len(), t.hdr[1][7:0]));
-    if (w.at == CM_AT_TRANSLATED && !vif.ats_en[w.func])
+    if (w.at == CM_AT_TRANSLATED && !vif.ats_en[w.func] && !xlat_agent)
       fail($sformatf("%s: translated write while ATS is off", where));
     else if (w.at != CM_AT_UNTRANSLATED && w.at != CM_AT_TRANSLATED)
       fail($sformatf("%s: AT %b", where, w.at));
@@ -694,7 +695,7 @@ class cm_host_mem;
       if (r.running && r.entries > r.reported && !in_flr[f] && vif.bus_master_en[f])
         fail($sformatf(
              "VF %0d: %0d entries never reported by a write-back", f, r.entries - r.reported));
-      if (r.shutdowns_decided > 0 && !r.status_wb_seen && r.enable && vif.bus_master_en[f])
+      if (r.cause != CM_CAUSE_NONE && !r.status_wb_seen && r.enable && vif.bus_master_en[f])
         fail($sformatf("VF %0d: no write-back after its shutdown", f));
     end
     for (int f = 0; f < CM_NFUNC; f++) begin

@@ -1,0 +1,766 @@
+// COMMON
+int wraps_done;
+
+function automatic cm_xlat_req pending_request(int f, bit next_only);
+  foreach (agent.pending[i]) begin
+    cm_xlat_req r = agent.pending[i];
+    if (r.func != f) continue;
+    if (next_only && r.page == agent.ring_page(f, host.ring[f].entries)) continue;
+    return r;
+  end
+  return null;
+endfunction
+
+task automatic wait_request_after(int f, xlat_page_t page, longint since, int timeout, string what);
+  longint start = vif.cycle;
+  bit [63:0] k = agent.key(f, page);
+  while (!(agent.requested_at.exists(
+      k
+  ) && agent.requested_at[k] > since) && vif.cycle < start + timeout)
+    @(posedge clk);
+  check(agent.requested_at.exists(k) && agent.requested_at[k] > since, $sformatf(
+        "%s: VF %0d page %h not requested again within %0d cycles", what, f, page, timeout));
+endtask
+
+// ATS_BASIC
+// One ring of 8 pages with translations, prefetch and a few invalidates
+task automatic test_ats_basic();
+  int f = 3;
+  longint stop;
+  longint writes;
+  ring_credits();
+  boot(16'h0100);
+  agent.latency_min = 20;
+  agent.latency_max = 400;
+  agent.s_pct = 30;
+  agent.u_pct = 3;
+  agent.strict_prefetch = 1;
+  wait_healthy(20000);
+  ats_ring(f, 9, 16);
+  traffic_on = 1;
+  stop = vif.cycle + 200000;
+  fork
+    register_loop(f, 400);
+    ring[f].run(stop);
+  join_none
+
+  // A plain invalidate of the next page, then a remap of the ring's block
+  wait_entries(f, 40, 60000, "first page");
+  void'(agent.invalidate(f, agent.ring_page(f, host.ring[f].entries + 64), 0, 0, 0));
+  wait_entries(f, 100, 60000, "second page");
+  writes = agent.translated_writes;
+  void'(agent.invalidate(f, agent.ring_page(f, host.ring[f].entries), 4, 1, 0));
+  wait_invals(f, 20000, "remap of the ring's block");
+  wait_entries(f, host.ring[f].entries + 8, 20000, "after the remap");
+  agent.inval_gap = 6000;
+  while (vif.cycle < stop) @(posedge clk);
+
+  quiesce(30000);
+  wait_invals(f, 20000, "ats_basic");
+  $display("ats_basic: %0d entries, %0d crossings, %0d prefetched, %0d requests of the VF",
+           host.ring[f].entries, agent.crossings, agent.crossings_prefetched, agent.requests_of[f]);
+  check(agent.translated_writes >= 200, $sformatf(
+        "ats_basic: %0d translated writes", agent.translated_writes));
+  check(agent.crossings >= 4, $sformatf("ats_basic: %0d page crossings", agent.crossings));
+  check(
+      2 * agent.crossings_prefetched >= agent.crossings, $sformatf(
+      "ats_basic: %0d of %0d page crossings prefetched", agent.crossings_prefetched, agent.crossings
+      ));
+  check(agent.requests_of[f] <= agent.crossings + 2 + 2 * agent.invals_sent, $sformatf(
+        "ats_basic: %0d requests for %0d crossings and %0d invalidates",
+        agent.requests_of[f],
+        agent.crossings,
+        agent.invals_sent
+        ));
+  check(agent.inval_cpls == agent.invals_sent, $sformatf(
+        "ats_basic: %0d invalidates, %0d completions", agent.invals_sent, agent.inval_cpls));
+  ring_counters(f);
+  atc_counters(0);
+endtask
+
+// ATS_CROSS
+// The host answers a request, moves the page and invalidates it. The
+// invalidate passes the completion in most rounds.
+task automatic test_ats_cross();
+  int f = 5;
+  int delays[6] = '{0, 0, 0, 3, 0, 12};  // cycles between the invalidate and the completion
+  ring_credits();
+  boot(16'h0200);
+  agent.latency_min = 300;
+  agent.latency_max = 600;
+  agent.s_pct = 0;
+  wait_healthy(20000);
+  ats_ring(f, 8, 8);
+  fork
+    ring[f].run(vif.cycle + 1000000);
+  join_none
+
+  for (int round = 0; round < 6; round++) begin
+    cm_xlat_req r = null;
+    cm_xlat_inval inv;
+    longint start = vif.cycle;
+    while (r == null && vif.cycle < start + 80000) begin
+      @(posedge clk);
+      r = pending_request(f, round % 3 != 2);
+    end
+    check(r != null, $sformatf("ats_cross: round %0d saw no request", round));
+    if (r == null) break;
+
+    // The completion is built from the old map and held at the host
+    agent.hold_answers = 1;
+    while (!r.delivered) @(posedge clk);
+    inv = agent.invalidate(f, r.page, 4, 1, round % 3 != 1);
+    repeat (delays[round]) @(posedge clk);
+    if (round % 3 == 1) begin
+      agent.rx_queue.push_front(agent.held.pop_front());
+      agent.release_held();
+    end else agent.release_held();
+    agent.hold_answers = 0;
+    $display("ats_cross: round %0d page %h tag %h, invalidate %s the completion", round, r.page,
+             r.tag, round % 3 != 1 ? "ahead of" : "behind");
+    wait_request_after(f, r.page, inv.created, 80000, $sformatf("ats_cross round %0d", round));
+    wait_invals(f, 20000, $sformatf("ats_cross round %0d", round));
+    wait_entries(f, host.ring[f].entries + 16, 40000, $sformatf("ats_cross round %0d", round));
+  end
+
+  quiesce(30000);
+  check(agent.remaps >= 6, $sformatf("ats_cross: %0d remaps", agent.remaps));
+  check(agent.translated_writes >= 100, $sformatf(
+        "ats_cross: %0d translated writes", agent.translated_writes));
+  ring_counters(f);
+  atc_counters(0);
+endtask
+
+// ATS_WRAP_FAULT
+// Each ring of two pages loses its base page before the wrap, and the
+// prefetch at mid-ring gets two faults
+task automatic test_ats_wrap_fault();
+  int funcs[5] = '{2, 4, 6, 8, 10};
+  bit [2:0] causes[5] = '{
+      CM_CAUSE_XLAT_W,
+      CM_CAUSE_XLAT_UR,
+      CM_CAUSE_XLAT_CA,
+      CM_CAUSE_XLAT_TIMEOUT,
+      CM_CAUSE_XLAT_TIMEOUT
+  };
+  xlat_answer_e first[5] = '{XLAT_WCLEAR, XLAT_UR, XLAT_CA, XLAT_NONE, XLAT_WCLEAR};
+  xlat_answer_e second[5] = '{XLAT_WCLEAR, XLAT_UR, XLAT_CA, XLAT_NONE, XLAT_CA};
+  ring_credits();
+  boot(16'h0300);
+  agent.latency_min = 20;
+  agent.latency_max = 500;
+  agent.s_pct = 20;
+  wait_healthy(20000);
+  set_timeout(100);
+  foreach (funcs[i]) ats_ring(funcs[i], 7, 8);
+  wraps_done = 0;
+  foreach (funcs[i]) begin
+    automatic int v = i;
+    fork
+      wrap_fault(funcs[v], first[v], second[v], causes[v]);
+      ring[funcs[v]].run(vif.cycle + 1000000);
+    join_none
+  end
+  while (wraps_done < 5) @(posedge clk);
+  quiesce(30000);
+  foreach (funcs[i]) ring_counters(funcs[i]);
+  atc_counters(10);
+endtask
+
+// A fault answer is retried within 64 cycles of its arrival, and a request
+// left unanswered after ATC_TIMEOUT cycles
+task automatic retry_timing(int f, xlat_page_t page, longint since, string what);
+  cm_xlat_req tries[$];
+  longint gap;
+  foreach (agent.history[i])
+    if (agent.history[i].func == f && agent.history[i].page == page && agent.history[i].sent > since)
+      tries.push_back(agent.history[i]);
+  if (tries.size() < 2) return;
+  if (tries[0].answer == XLAT_NONE) begin
+    gap = tries[1].sent - tries[0].sent;
+    check(gap >= agent.timeout - 64 && gap <= agent.timeout + 64, $sformatf(
+          "%s: retry %0d cycles after an unanswered request, timeout %0d", what, gap, agent.timeout
+          ));
+  end else begin
+    gap = tries[1].sent - tries[0].due;
+    check(gap <= 64, $sformatf("%s: retry %0d cycles after the fault answer", what, gap));
+  end
+  $display("%s: retry %0d cycles after the first answer or its timeout", what, gap);
+endtask
+
+task automatic wrap_fault(int f, xlat_answer_e first, xlat_answer_e second, bit [2:0] cause);
+  bit [31:0] value;
+  bit [63:0] fault;
+  xlat_page_t base = ring[f].base[63:12];
+  int earlier;
+  longint mark;
+  string what = $sformatf("ats_wrap_fault VF %0d cause %0d", f, cause);
+
+  // Base page dropped while the ring is early in its second page
+  wait_entries(f, 66, 400000, what);
+  check(host.ring[f].entries < 64 + 16, $sformatf(
+        "%s: ring already at entry %0d", what, host.ring[f].entries));
+  mark = vif.cycle;
+  earlier = agent.requests_for[agent.key(f, base)];
+  agent.force_answer(f, first, -1, 0, base);
+  agent.force_answer(f, second, -1, 0, base);
+  void'(agent.invalidate(f, base, 0, 0, 0));
+
+  wait_messages(f, CM_VEC_RING_ERR, 1, 200000, what);
+  ring[f].running = 0;
+  retry_timing(f, base, mark, what);
+  read_reg(f, CM_RING_STATUS, value);
+  check(value == {28'd0, cause, 1'b0}, $sformatf(
+        "%s: RING_STATUS %h, expected cause %0d", what, value, cause));
+  read_reg(f, CM_RING_FAULT_LO, value);
+  fault[31:0] = value;
+  read_reg(f, CM_RING_FAULT_HI, value);
+  fault[63:32] = value;
+  check(fault == ring[f].base, $sformatf(
+        "%s: RING_FAULT %h, expected the base page %h", what, fault, ring[f].base));
+  check(agent.requests_for[agent.key(f, base)] == earlier + 2, $sformatf(
+        "%s: %0d requests for the base page after the invalidate, expected the first and one retry",
+        what,
+        agent.requests_for[agent.key(
+            f, base
+        )] - earlier
+        ));
+  check(host.ring[f].status_wb_seen, $sformatf("%s: no status write-back", what));
+  wraps_done++;
+endtask
+
+// POSTED CREDITS HELD
+// Posted credits taken while the hold is on come back only at its release
+bit posted_held;
+
+task automatic hold_posted_loop();
+  forever begin
+    @(posedge clk);
+    if (!posted_held) continue;
+    foreach (ctrl.returns[i])
+    if (ctrl.returns[i].kind <= CRED_PD) ctrl.returns[i].due = vif.cycle + 1000000;
+  end
+endtask
+
+// Header credits run out first, so that a message without data is held too
+task automatic wait_posted_blocked(string what);
+  longint start = vif.cycle;
+  while (ctrl.fits(CRED_PH, 1) && vif.cycle < start + 40000) @(posedge clk);
+  check(!ctrl.fits(CRED_PH, 1), $sformatf("%s: posted header credits never ran out", what));
+endtask
+
+function automatic void release_posted();
+  posted_held = 0;
+  foreach (ctrl.returns[i])
+  if (ctrl.returns[i].kind <= CRED_PD) ctrl.returns[i].due = vif.cycle + $urandom_range(40, 4);
+endfunction
+
+// ATS_DR1
+// A numbered write waits behind held credits while an invalidate drains, and
+// is then dropped by FLR, ring disable or bus mastering off
+task automatic test_ats_dr1();
+  int funcs[3] = '{2, 4, 6};
+  string actions[3] = '{"FLR", "ring disable", "bus mastering off"};
+  bit [31:0] value;
+  longint drops = 0;
+  ring_credits();
+  ctrl.credit_init[CRED_PH] = 4;
+  ctrl.credit_init[CRED_PD] = 256;
+  boot(16'h0400);
+  agent.latency_min = 20;
+  agent.latency_max = 300;
+  fork
+    hold_posted_loop();
+  join_none
+  wait_healthy(20000);
+  foreach (funcs[i]) begin
+    automatic int f = funcs[i];
+    ats_ring(f, 8, 8);
+    fork
+      ring[f].run(vif.cycle + 1000000);
+    join_none
+  end
+
+  for (int phase = 0; phase < 3; phase++) begin
+    int f = funcs[phase];
+    string what = $sformatf("ats_dr1 %s", actions[phase]);
+    cm_xlat_inval inv;
+    wait_entries(f, host.ring[f].entries + 8, 80000, what);
+    posted_held = 1;
+    wait_posted_blocked(what);
+    repeat (2000) @(posedge clk);
+    inv = agent.invalidate(f, agent.ring_page(f, host.ring[f].entries), 4, 1, 0);
+    repeat (300) @(posedge clk);
+    check(agent.outstanding_invals(f) == 1, $sformatf(
+          "%s: invalidate completion sent with posted credits held", what));
+    case (phase)
+      0: begin
+        ring[f].running = 0;
+        fork
+          flr(f);
+          begin
+            repeat (300) @(posedge clk);
+            release_posted();
+          end
+        join
+      end
+      1: begin
+        ring[f].disable_ring();
+        repeat (300) @(posedge clk);
+        release_posted();
+      end
+      default: begin
+        vif.bus_master_en[f] = 1'b0;
+        repeat (300) @(posedge clk);
+        release_posted();
+      end
+    endcase
+    wait_invals(f, 20000, what);
+    if (phase == 2) begin
+      repeat (host.grace + 100) @(posedge clk);
+      vif.bus_master_en[f] = 1'b1;
+    end
+    read_reg(f, CM_RING_DISCARDS, value);
+    $display("%s: invalidate completed, RING_DISCARDS %0d", what, value);
+    if (phase > 0) drops += value;
+  end
+
+  // FLR clears its own count, so only the other two are summed
+  check(drops >= 1, "ats_dr1: no ring write was dropped while an invalidate drained");
+
+  // The disabled ring starts again, so the bench ends with every ring in use
+  ring[4].setup(8, 8);
+  ring[4].enable();
+  fork
+    ring[4].run(vif.cycle + 1000000);
+  join_none
+  wait_entries(4, host.ring[4].entries + 8, 80000, "ats_dr1 after the disable");
+  wait_entries(6, host.ring[6].entries + 8, 80000, "ats_dr1 after bus mastering returned");
+  quiesce(30000);
+  atc_counters(0);
+endtask
+
+// ATS_DR2
+// Late answers after a timeout of 1,024 cycles, while other rings reuse slots
+task automatic test_ats_dr2();
+  int f = 3;
+  int others[4] = '{5, 7, 9, 11};
+  bit [31:0] value;
+  ring_credits();
+  boot(16'h0500);
+  agent.latency_min = 20;
+  agent.latency_max = 400;
+  agent.remap_pct   = 0;
+  wait_healthy(20000);
+  set_timeout(1024);
+  ats_ring(f, 8, 8);
+  fork
+    ring[f].run(vif.cycle + 1000000);
+  join_none
+  foreach (others[i]) begin
+    automatic int g = others[i];
+    ats_ring(g, 8, 8);
+    fork
+      ring[g].run(vif.cycle + 1000000);
+    join_none
+  end
+  agent.inval_mask[f] = 0;
+  agent.inval_gap = 1000;
+
+  for (int n = 0; n < 4; n++) begin
+    wait_entries(f, host.ring[f].entries + 4, 60000, "ats_dr2");
+    agent.force_answer(f, XLAT_LATE, 2 * 1024 + 300 + 150 * n);
+    void'(agent.invalidate(f, agent.ring_page(f, host.ring[f].entries), 0, 0, 0));
+    repeat (4000) @(posedge clk);
+  end
+  wait_entries(f, host.ring[f].entries + 8, 60000, "ats_dr2 at the end");
+  quiesce(30000);
+  $display("ats_dr2: %0d slots reused under a late answer, %0d records taken", agent.late_reuses,
+           agent.errors_taken);
+  check(agent.late_reuses >= 1, "ats_dr2: no slot was reused while a late answer was due");
+  check(agent.errors_taken == 4, $sformatf(
+        "ats_dr2: %0d unexpected-completion records for 4 late answers", agent.errors_taken));
+  read_reg(0, CM_ATC_UNEXP, value);
+  check(value >= 4, $sformatf("ats_dr2: ATC_UNEXP %0d after 4 late answers", value));
+  atc_counters(4);
+endtask
+
+// ATS_DR10
+// Every VF ring on 4 pages, whose current and next pages fill the cache
+task automatic test_ats_dr10();
+  longint stop;
+  int repeated = 0;
+  int rings_past = 0;
+  ring_credits();
+  boot(16'h0600);
+  agent.latency_min = 20;
+  agent.latency_max = 600;
+  for (int s = 0; s < CM_NSRC; s++) begin
+    noise.source[s].valid_pct = 100;
+    noise.source[s].burst_permille = 0;
+  end
+  wait_healthy(20000);
+  for (int f = 1; f <= CM_NVF; f++) begin
+    ring[f].gap_min = 50;
+    ring[f].gap_max = 300;
+    ring[f].setup(8, 0);
+    vif.ats_en[f] = 1'b1;
+  end
+  // Every ring must pass entry 96, where the prefetch of its third page
+  // needs an entry that only the ring's own first page can give
+  stop = vif.cycle + 2100000;
+  for (int f = 1; f <= CM_NVF; f++) begin
+    automatic int g = f;
+    ring[g].enable();
+    fork
+      ring[g].run(stop);
+    join_none
+  end
+  while (vif.cycle < stop) @(posedge clk);
+  quiesce(30000);
+
+  foreach (agent.requests_for[k]) if (agent.requests_for[k] > 1) repeated++;
+  for (int f = 1; f <= CM_NVF; f++) if (host.ring[f].entries > 100) rings_past++;
+  $display(
+      "ats_dr10: %0d requests, %0d page crossings, %0d pages asked more than once, %0d rings past their first page",
+      agent.requests_seen, agent.crossings, repeated, rings_past);
+  check(rings_past == CM_NVF, $sformatf("ats_dr10: %0d rings past entry 100", rings_past));
+  check(repeated == 0, $sformatf("ats_dr10: %0d pages requested more than once", repeated));
+  check(agent.requests_seen <= CM_NVF + agent.crossings + CM_NVF, $sformatf(
+        "ats_dr10: %0d requests for %0d rings and %0d crossings",
+        agent.requests_seen,
+        CM_NVF,
+        agent.crossings
+        ));
+  atc_counters(0);
+endtask
+
+// ATS_R2
+// ATS enable falls, the host moves the ring's pages, and ATS returns
+task automatic test_ats_r2();
+  int f = 4;
+  ring_credits();
+  boot(16'h0700);
+  agent.latency_min = 20;
+  agent.latency_max = 600;
+  wait_healthy(20000);
+  ats_ring(f, 9, 8);
+  fork
+    register_loop(f, 600);
+    ring[f].run(vif.cycle + 1000000);
+  join_none
+  traffic_on = 1;
+  for (int round = 0; round < 3; round++) begin
+    longint back;
+    xlat_page_t page;
+    wait_entries(f, host.ring[f].entries + 24, 60000, "ats_r2");
+    vif.ats_en[f] = 1'b0;
+    page = agent.ring_page(f, host.ring[f].entries);
+    agent.remap_silent(f, page);
+    wait_entries(f, host.ring[f].entries + 2, 30000, "ats_r2 with ATS off");
+    repeat (agent.grace + 100) @(posedge clk);
+    vif.ats_en[f] = 1'b1;
+    back = vif.cycle;
+    wait_request_after(f, agent.ring_page(f, host.ring[f].entries), back, 30000, "ats_r2");
+    wait_entries(f, host.ring[f].entries + 8, 30000, "ats_r2 after ATS returned");
+    $display("ats_r2: round %0d remapped block of page %h", round, page);
+  end
+  quiesce(30000);
+  check(agent.untranslated_entries >= 6, $sformatf(
+        "ats_r2: %0d entries written with ATS off", agent.untranslated_entries));
+  ring_counters(f);
+  atc_counters(0);
+endtask
+
+// ATS_R4
+// Thirteen invalidates against a queue of 4 while posted credits are held
+task automatic test_ats_r4();
+  int funcs[2] = '{5, 6};
+  bit [31:0] value;
+  ring_credits();
+  ctrl.credit_init[CRED_PH] = 4;
+  ctrl.credit_init[CRED_PD] = 256;
+  boot(16'h0800);
+  agent.latency_min = 20;
+  agent.latency_max = 300;
+  fork
+    hold_posted_loop();
+  join_none
+  wait_healthy(20000);
+  foreach (funcs[i]) begin
+    automatic int f = funcs[i];
+    ats_ring(f, 8, 8);
+    fork
+      ring[f].run(vif.cycle + 1000000);
+    join_none
+  end
+  wait_entries(5, 8, 60000, "ats_r4");
+  wait_entries(6, 8, 60000, "ats_r4");
+
+  for (int round = 0; round < 2; round++) begin
+    xlat_page_t page6 = agent.ring_page(6, host.ring[6].entries);
+    longint start;
+    int opened;
+
+    // In the second round VF 6 has a request open through its sweep, and
+    // the answer, built from the old map, arrives after the sweep began
+    if (round == 1) begin
+      agent.hold_answers = 1;
+      void'(agent.invalidate(6, page6, 0, 0, 0));
+      start = vif.cycle;
+      while (agent.held.size() == 0 && vif.cycle < start + 20000) @(posedge clk);
+      check(agent.held.size() > 0, "ats_r4: VF 6 asked for no page after its invalidate");
+    end
+    opened = agent.outstanding_invals();
+    posted_held = 1;
+    wait_posted_blocked("ats_r4");
+    repeat (2000) @(posedge clk);
+    for (int n = 0; n < 13; n++) begin
+      int f = n < 10 ? 5 : 6;
+      xlat_page_t page = agent.ring_page(f, host.ring[f].entries + 64 * (n % 4));
+      void'(agent.invalidate(f, page, n % 5 == 0 ? 4 : 0, n % 5 == 0, 0));
+    end
+    while (agent.rx_queue.size() > 0) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    check(agent.outstanding_invals() == opened + 13, $sformatf(
+          "ats_r4: %0d of %0d invalidates open with posted credits held",
+          agent.outstanding_invals(),
+          opened + 13
+          ));
+    start = vif.cycle;
+    if (round == 1) begin
+      agent.release_held();
+      agent.hold_answers = 0;
+    end
+    release_posted();
+    if (round == 1) wait_request_after(6, page6, start, 20000, "ats_r4 after the sweep");
+    wait_invals(5, 20000, "ats_r4");
+    wait_invals(6, 20000, "ats_r4");
+    wait_entries(5, host.ring[5].entries + 8, 60000, "ats_r4 after the release");
+  end
+  quiesce(30000);
+  read_reg(0, CM_ATC_SWEEPS, value);
+  $display("ats_r4: ATC_SWEEPS %0d, rx stall max %0d", value, ctrl.rx_stall_max);
+  check(value >= 2, $sformatf("ats_r4: ATC_SWEEPS %0d after two overflowing bursts", value));
+  atc_counters(0);
+endtask
+
+// ATS_THROUGHPUT
+// Every VF ring-fed with translations 2,000 cycles away
+task automatic test_ats_throughput();
+  longint window = 200000;
+  longint start;
+  longint stop;
+  longint total = 0;
+  bit [31:0] misses;
+  real bits_per_cycle;
+  set_sideband(1, CM_NVF, 16'h3000, 16'h0004, 16'h0001);
+  for (int s = 0; s < CM_NSRC; s++) begin
+    noise.source[s].valid_pct = 100;
+    noise.source[s].burst_permille = 0;
+  end
+  ctrl.tx_ready_pct = 95;
+  agent.latency_min = 2000;
+  agent.latency_max = 2000;
+  agent.margin = 0;
+  start_env();
+  apply_reset(20);
+  start = vif.cycle - 1;
+  stop  = start + window;
+  for (int f = 1; f <= CM_NVF; f++) begin
+    ring[f].gap_min = 50;
+    ring[f].gap_max = 300;
+    ring[f].setup(10, 0);
+    vif.ats_en[f] = 1'b1;
+  end
+  for (int f = 1; f <= CM_NVF; f++) begin
+    automatic int g = f;
+    ring[g].enable();
+    fork
+      ring[g].run(stop);
+    join_none
+  end
+  while (vif.cycle < stop) @(posedge clk);
+
+  foreach (host.log[i]) begin
+    cm_host_write w = host.log[i];
+    if (w.kind == HOST_ENTRY && w.cycle >= start && w.cycle < stop) total += 64;
+  end
+  bits_per_cycle = 8.0 * total / window;
+  $display("ats_throughput: %0d bytes in %0d cycles from reset, %0.4f bits per cycle (target 0.95)",
+           total, window, bits_per_cycle);
+  check(bits_per_cycle >= 0.95, $sformatf(
+        "ats_throughput: %0.4f bits per cycle, below 0.95", bits_per_cycle));
+  check(agent.translated_writes > 0, "ats_throughput: no translated write");
+  quiesce(30000);
+  read_reg(0, CM_ATC_MISSES, misses);
+  $display("ats_throughput: ATC_REQS %0d, ATC_MISSES %0d, %0d translated writes",
+           agent.requests_seen, misses, agent.translated_writes);
+  atc_counters(0);
+endtask
+
+// ATS_RANDOM
+// Rings with ATS on or off per VF, faults, late and missing answers,
+// invalidates, held readers and register traffic
+int restarts;
+
+task automatic read_loop(int f, int min_len, int max_len, int max_gap);
+  cm_req r;
+  while (traffic_on) begin
+    guest[f].window_read($urandom_range(max_len, min_len), r);
+    repeat ($urandom_range(max_gap)) @(posedge clk);
+  end
+endtask
+
+// A ring shut down by translation faults is enabled again once its status
+// write-back has arrived
+task automatic ring_keeper(int f, int k, longint stop);
+  fork
+    ring[f].run(stop);
+  join_none
+  while (vif.cycle < stop) begin
+    @(posedge clk);
+    if (!host.ring[f].status_wb_seen) continue;
+    ring[f].running = 0;
+    repeat (host.grace + ring[f].gap_max) @(posedge clk);
+    ring[f].disable_ring();
+    repeat (200) @(posedge clk);
+    ring[f].setup(k, 8);
+    ring[f].enable();
+    restarts++;
+    fork
+      ring[f].run(stop);
+    join_none
+  end
+endtask
+
+int ring_sizes[CM_NFUNC];
+longint random_stop;
+
+task automatic random_event(int f);
+  int roll = $urandom_range(99);
+  if (roll < 30) begin
+    vif.ats_en[f] = !vif.ats_en[f];
+    if (!vif.ats_en[f] && $urandom_range(1))
+      agent.remap_silent(f, agent.ring_page(f, host.ring[f].entries));
+    $display("ats_random: VF %0d ATS %s at cycle %0d", f, vif.ats_en[f] ? "on" : "off", vif.cycle);
+    repeat (agent.grace + 100) @(posedge clk);
+  end else if (roll < 45) begin
+    agent.send_bogus(f);
+  end else if (roll < 72 && roll >= 60) begin
+    $display("ats_random: VF %0d FLR at cycle %0d", f, vif.cycle);
+    ring[f].running = 0;
+    flr(f);
+    repeat (ring[f].gap_max + 100) @(posedge clk);
+    ring[f].program_msix();
+    ring[f].setup(ring_sizes[f], 8);
+    ring[f].enable();
+    fork
+      ring[f].run(random_stop);
+    join_none
+  end else if (roll < 60) begin
+    vif.bus_master_en[f] = 1'b0;
+    $display("ats_random: VF %0d bus mastering off at cycle %0d", f, vif.cycle);
+    repeat ($urandom_range(4000, 500)) @(posedge clk);
+    vif.bus_master_en[f] = 1'b1;
+  end else begin
+    void'(agent.invalidate(
+        f,
+        agent.ring_page(
+            f, host.ring[f].entries + $urandom_range(64)
+        ),
+        $urandom_range(
+            5
+        ),
+        $urandom_range(
+            1
+        ),
+        $urandom_range(
+            1)
+    ));
+  end
+endtask
+
+task automatic test_ats_random();
+  longint run_cycles = 150000;
+  longint stop;
+  void'($value$plusargs("RUN_CYCLES=%d", run_cycles));
+  ring_credits();
+  boot($urandom());
+  ctrl.err_ready_pct = $urandom_range(100, 50);
+  agent.latency_min = 20;
+  agent.latency_max = $urandom_range(3000, 300);
+  agent.answer_pct = '{
+      90,
+      $urandom_range(3),
+      $urandom_range(3),
+      $urandom_range(3),
+      $urandom_range(2),
+      $urandom_range(2)
+  };
+  agent.s_pct = 25;
+  agent.u_pct = 2;
+  agent.pass_pct = 50;
+  wait_healthy(30000);
+  set_timeout(4096);
+  $display("ats_random: latency up to %0d, answers %p", agent.latency_max, agent.answer_pct);
+
+  // Readers on the lowest weight, so that the rings cross pages
+  for (int f = 9; f <= 10; f++)
+    write_reg(0, CM_POOL_CFG + 16'(4 * f), (32'(CM_CAP_DEF) << CM_POOL_CFG_CAP_LO) | 32'd1);
+
+  traffic_on = 1;
+  stop = vif.cycle + run_cycles;
+  random_stop = stop;
+  for (int f = 1; f <= 6; f++) begin
+    ring_sizes[f] = $urandom_range(10, 7);
+    ring[f].high = $urandom_range(1);
+    ring[f].gap_min = $urandom_range(200, 10);
+    ring[f].gap_max = ring[f].gap_min + $urandom_range(1500);
+    vif.msix_en[f] = 1'b1;
+    ring[f].program_msix();
+    ring[f].setup(ring_sizes[f], $urandom_range(8, 1));
+    vif.ats_en[f] = $urandom_range(3) != 0;
+    ring[f].enable();
+    $display("ats_random: VF %0d ring 2^%0d, ATS %s", f, ring_sizes[f],
+             vif.ats_en[f] ? "on" : "off");
+  end
+  for (int f = 1; f <= 6; f++) begin
+    automatic int g = f;
+    fork
+      ring_keeper(g, ring_sizes[g], stop);
+    join_none
+    if ($urandom_range(5) == 0) begin
+      fork
+        read_loop(g, 2, 16, 800);
+      join_none
+    end
+    if ($urandom_range(2) == 0) begin
+      fork
+        register_loop(g, 500);
+      join_none
+    end
+  end
+  for (int f = 9; f <= 10; f++) begin
+    automatic int g = f;
+    fork
+      read_loop(g, 1, 16, 600);
+    join_none
+  end
+  agent.inval_gap = $urandom_range(6000, 1500);
+
+  while (vif.cycle < stop - 20000) begin
+    repeat ($urandom_range(12000, 4000)) @(posedge clk);
+    random_event($urandom_range(6, 1));
+  end
+  while (vif.cycle < stop) @(posedge clk);
+  agent.inval_gap = 0;
+  for (int f = 1; f <= 6; f++) vif.bus_master_en[f] = 1'b1;
+  repeat (8000) @(posedge clk);
+  quiesce(40000);
+  wait_invals(-1, 20000, "ats_random");
+  $display("ats_random: %0d ring restarts after translation faults", restarts);
+  check(agent.translated_writes > 0, "ats_random: no translated write");
+  check(agent.crossings > 0, "ats_random: no ring crossed a page");
+  atc_counters(-1);
+endtask

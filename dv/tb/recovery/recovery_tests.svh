@@ -1,0 +1,692 @@
+// COMMON
+// The last read finds the pool empty and waits for its deadline
+task automatic drain_by_reads(int f);
+  cm_req r;
+  do begin
+    guest[f].window_read(CM_RD_MAX_DW, r);
+    wait_done(r, 4000);
+  end while (r.header_dw[7:0] > 0);
+endtask
+
+task automatic held_reads(int f, int count, ref cm_req reads[$]);
+  cm_req r;
+  for (int i = 0; i < count; i++) begin
+    guest[f].window_read(CM_RD_MAX_DW, r);
+    reads.push_back(r);
+  end
+  foreach (reads[i]) while (reads[i].arrival == 0 && !reads[i].dropped) @(posedge clk);
+endtask
+
+// Reads of the reset function open at flr_req: each answered before flr_done,
+// empty with the reset flag unless its words were taken before the FLR
+task automatic check_flr_reads(bit open[$], string what, output int reset_count);
+  reset_count = 0;
+  check(open_at_done == 0, $sformatf(
+        "%s: %0d reads of the reset function unanswered at flr_done", what, open_at_done));
+  foreach (flr_reads[i]) begin
+    bit [31:0] h = flr_reads[i].header_dw;
+    if (!open[i]) continue;
+    if (h[CM_EH_RESET]) begin
+      reset_count++;
+      check(h[7:0] == 0 && !h[CM_EH_BUSY], $sformatf(
+            "%s: read %0d header %h, expected empty with the reset flag", what, i, h));
+    end else
+      check(h[7:0] > 0 && !h[CM_EH_BUSY], $sformatf(
+            "%s: read %0d header %h, neither reset nor served", what, i, h));
+  end
+endtask
+
+function automatic int count_set(bit flags[$]);
+  int count = 0;
+  foreach (flags[i]) count += flags[i];
+  return count;
+endfunction
+
+// The first register access after flr_done sees an empty pool
+task automatic first_level_after(int f, string what);
+  bit [31:0] value;
+  read_reg(f, CM_FN_LEVEL, value);
+  check(value == 0, $sformatf(
+        "%s: FN_LEVEL of function %0d reads %0d after flr_done", what, f, value));
+endtask
+
+// REC_FLR_STEPS
+task automatic test_flr_steps();
+  int f = 5;
+  int ring_vfs[] = '{2, 3, 5, 7};
+  int readers[] = '{4, 6, 8};
+  cm_req reads[$];
+  bit open[$];
+  bit [31:0] value;
+  longint latency;
+  int reset_count;
+  boot(16'h0100);
+  random_credits();
+  for (int g = 1; g <= CM_NVF; g++) vif.msix_en[g] = 1'b1;
+  wait_healthy(SRC_ALL, 20000);
+  write_reg(0, CM_HRT_CFG + 16'(4 * f), 32'd4);
+
+  // RINGS, READERS AND REGISTER TRAFFIC
+  // The reset VF masks its threshold vector so that its events stay pending
+  foreach (ring_vfs[i]) start_ring(ring_vfs[i], 7, 2, ring_vfs[i] == f);
+  foreach (readers[i]) start_reading(readers[i]);
+  traffic_on = 1;
+  fork
+    register_loop(2, 300);
+    register_loop(8, 300);
+  join_none
+  wait_entries(f, 12, 80000, "flr_steps");
+  while (!host.msix[f].pending[0] && vif.cycle < 200000) @(posedge clk);
+  read_reg(f, CM_PBA_LO, value);
+  check(value[0], $sformatf("flr_steps: PBA of VF %0d reads %h before the FLR", f, value));
+  read_reg(f, CM_RING_ENTRIES, value);
+  check(value > 0, "flr_steps: RING_ENTRIES zero before the FLR");
+
+  // ENTRIES QUEUED AND HELD READS
+  // Posted credits stop coming back, so the ring's entries queue inside the
+  // block and its pool rises to the cap of 4 blocks. Register reads would
+  // wait behind the queued writes, so none is made until the FLR. Weight 1
+  // against the saturating readers then keeps refill rare, so the last
+  // reads wait.
+  ring[f].running = 0;
+  write_reg(0, CM_POOL_CFG + 16'(4 * f), (32'd4 << CM_POOL_CFG_CAP_LO) | 32'd8);
+  foreach (readers[i]) set_weight(readers[i], 1);
+  hold_posted(vif.cycle + 20000);
+  repeat (3000) @(posedge clk);
+  write_reg(0, CM_POOL_CFG + 16'(4 * f), (32'd4 << CM_POOL_CFG_CAP_LO) | 32'd1);
+  foreach (readers[i]) set_weight(readers[i], 8);
+  held_reads(f, 4, reads);
+  repeat (30) @(posedge clk);
+  flr_reads = reads;
+  foreach (reads[i]) open.push_back(!reads[i].done);
+
+  // FLR
+  fork
+    flr(f, latency);
+    begin
+      repeat (20) @(posedge clk);
+      send_during_reset(f);
+    end
+    begin
+      repeat (50) @(posedge clk);
+      release_posted();
+    end
+  join
+  first_level_after(f, "flr_steps");
+  check_flr_reads(open, "flr_steps", reset_count);
+  check(reset_count > 0, "flr_steps: no held read completed with the reset flag");
+  $display(
+      "flr_steps: VF %0d flr_done after %0d cycles, %0d of %0d reads open, %0d reset, %0d nonzero pool words at flr_req",
+      f, latency, count_set(open), reads.size(), reset_count, dirty_at_req);
+  repeat (host.grace) @(posedge clk);
+  no_posted_since(f, f, flr_done_at[f], "flr_steps");
+  $display("flr_steps: %0d entries of the old ring arrived between flr_req and flr_done",
+           entries_since(f, flr_start_at[f]));
+  expect_reset_state(f, "flr_steps");
+  set_weight(f, 8);
+  foreach (readers[i]) reading[readers[i]] = 0;
+
+  // The ring runs again once programmed
+  start_ring(f, 6, 3);
+  wait_entries(f, 8, 40000, "flr_steps after the FLR");
+  quiesce(40000);
+endtask
+
+// REC_FLR_STEPS_PF
+task automatic stop_all();
+  foreach (reading[g]) reading[g] = 0;
+  foreach (ring[g]) if (ring[g] != null) ring[g].running = 0;
+endtask
+
+task automatic no_posted_since(int first, int last, longint cycle, string what);
+  for (int g = first; g <= last; g++) begin
+    int late = posted_since(g, cycle);
+    check(late == 0, $sformatf(
+          "%s: %0d posted TLPs of function %0d at or after cycle %0d", what, late, g, cycle));
+  end
+endtask
+
+task automatic test_flr_steps_pf();
+  cm_req reads[$];
+  bit open[$];
+  bit [31:0] value;
+  longint latency;
+  longint start;
+  longint busy_cycles;
+  int reset_count;
+  boot(16'h0200);
+  random_credits();
+  for (int g = 1; g <= CM_NVF; g++) vif.msix_en[g] = 1'b1;
+  wait_healthy(SRC_ALL, 20000);
+  write_reg(0, CM_POOL_CFG + 4 * 5, 32'h0305);
+  write_reg(0, CM_HRT_CFG + 4 * 3, 32'h5);
+
+  // PF FLR WITH TWELVE RINGS RUNNING
+  for (int g = 1; g <= 12; g++) start_ring(g, 6 + g % 3, 2 + g % 4);
+  for (int g = 13; g <= 16; g++) start_reading(g);
+  for (int g = 1; g <= 12; g++) wait_entries(g, 4, 120000, "flr_steps_pf");
+  stop_all();
+  held_reads(14, 2, reads);
+  flr_reads = reads;
+  foreach (reads[i]) open.push_back(!reads[i].done);
+  fork
+    flr(0, latency);
+    begin
+      repeat (20) @(posedge clk);
+      send_during_reset(1);
+      send_during_reset(12);
+    end
+  join
+  check_flr_reads(open, "flr_steps_pf", reset_count);
+  $display("flr_steps_pf: PF flr_done after %0d cycles, %0d reads open, %0d reset", latency,
+           count_set(open), reset_count);
+  repeat (host.grace) @(posedge clk);
+  no_posted_since(0, CM_NVF, flr_done_at[0], "flr_steps_pf");
+  wait_idle(4000);
+  for (int g = 1; g <= 12; g += 5) first_level_after(g, "flr_steps_pf");
+  expect_reset_state(0, "flr_steps_pf");
+  expect_reset_state(1, "flr_steps_pf");
+  expect_reset_state(12, "flr_steps_pf");
+  read_reg(0, CM_POOL_CFG + 4 * 5, value);
+  check(value == 32'h4008, $sformatf("flr_steps_pf: POOL_CFG(5) reads %h after the PF FLR", value));
+  read_reg(0, CM_HRT_CFG + 4 * 3, value);
+  check(value == 32'h2, $sformatf("flr_steps_pf: HRT_CFG(3) reads %h after the PF FLR", value));
+
+  // VF ENABLE FALLING WITH THE RINGS RUNNING AGAIN
+  // The model keeps the VFs' requester IDs until the resets end, because
+  // writes queued before the fall still leave under them
+  for (int g = 1; g <= 12; g++) start_ring(g, 6 + g % 2, 3);
+  for (int g = 1; g <= 12; g++) wait_entries(g, 4, 120000, "flr_steps_pf after the PF FLR");
+  stop_all();
+  cut_pools(1, CM_NVF);
+  for (int g = 1; g <= CM_NVF; g++) ref_model.flr_begin(g);
+  vif.vf_enable <= 1'b0;
+  @(posedge clk);
+  start = vif.cycle;
+  busy_cycles = -1;
+  while (vif.cycle < start + 8000) begin
+    read_own(0, CM_GLB_VF, value);
+    check(value[CM_GLB_VF_ENABLE] == 0 && value[5:0] == CM_NVF, $sformatf(
+          "flr_steps_pf: GLB_VF reads %h after VF Enable fell", value));
+    if (!value[CM_GLB_VF_FLR_BUSY]) begin
+      busy_cycles = vif.cycle - start;
+      break;
+    end
+  end
+  ref_model.vf_enable = 0;
+  check(busy_cycles >= 0 && busy_cycles <= 4000, $sformatf(
+        "flr_steps_pf: GLB_VF bit 9 clear %0d cycles after VF Enable fell", busy_cycles));
+  for (int g = 1; g <= CM_NVF; g++) begin
+    int dirty = pool_nonzero(g);
+    check(dirty == 0, $sformatf(
+          "flr_steps_pf: pool of VF %0d holds %0d nonzero words after VF Enable fell", g, dirty));
+  end
+  $display("flr_steps_pf: VF resets done %0d cycles after VF Enable fell", busy_cycles);
+  repeat (host.grace) @(posedge clk);
+  no_posted_since(1, CM_NVF, start + busy_cycles, "flr_steps_pf, VF Enable");
+  wait_idle(4000);
+  vif.vf_enable <= 1'b1;
+  ref_model.vf_enable = 1;
+  for (int g = 1; g <= CM_NVF; g++) ref_model.flr_end(g);
+  repeat (60) @(posedge clk);
+  expect_reset_state(4, "flr_steps_pf, VF Enable");
+  start_ring(4, 6, 2);
+  wait_entries(4, 8, 40000, "flr_steps_pf after VF Enable returned");
+  quiesce(40000);
+endtask
+
+// REC_FLR_REFILL
+// Each round resumes the sources with pools empty, so that held reads of both
+// VFs wait on the first refills, and starts the FLR at a different offset
+task automatic test_flr_refill();
+  int a = 9;
+  int b = 10;
+  int rounds = 6;
+  int racing_reads = 0;
+  longint latency;
+  boot(16'h0300);
+  random_credits();
+  vif.msix_en[a] = 1'b1;
+  wait_healthy(SRC_ALL, 20000);
+
+  for (int round = 0; round < rounds; round++) begin
+    cm_req reads[$];
+    cm_req others[$];
+    bit open[$];
+    bit waiting[$];
+    int reset_count;
+    int offset = 100 + round * 300 + $urandom_range(200);
+    longint resumed;
+    longint in_flight;
+    string what = $sformatf("flr_refill round %0d", round);
+
+    // The ring runs on live sources. Posted credits then stay out until the
+    // FLR is under way, so the entries it stages queue inside the block, and
+    // the pools drain with the sources quiet. Register reads would wait
+    // behind the queued writes, so the pools are drained by window reads.
+    set_sources(SRC_ALL, 100);
+    start_ring(a, 6, 4);
+    wait_entries(a, 6, 60000, what);
+    hold_posted(vif.cycle + 40000);
+    repeat (1500) @(posedge clk);
+    set_sources(SRC_ALL, 0);
+    repeat (3000) @(posedge clk);
+    drain_by_reads(a);
+    drain_by_reads(b);
+
+    // Refill resumes and both VFs wait on it
+    set_sources(SRC_ALL, 100);
+    resumed = vif.cycle;
+    repeat (800) @(posedge clk);
+    held_reads(a, 2, reads);
+    held_reads(b, 2, others);
+    repeat (offset) @(posedge clk);
+    flr_reads = reads;
+    foreach (reads[i]) open.push_back(!reads[i].done);
+    foreach (others[i]) waiting.push_back(!others[i].done);
+    ring[a].running = 0;
+    fork
+      flr(a, latency);
+      begin
+        repeat (10) @(posedge clk);
+        send_during_reset(a);
+      end
+      begin
+        repeat (50) @(posedge clk);
+        release_posted();
+      end
+    join
+    in_flight = entries_since(a, flr_start_at[a]);
+    first_level_after(a, what);
+    check_flr_reads(open, what, reset_count);
+
+    // The other VF gets the refill. A read of it still waiting at flr_req
+    // with 600 cycles or more to its deadline must be served with words.
+    foreach (others[i]) begin
+      bit [31:0] h;
+      bit racing = waiting[i] && others[i].arrival + CM_HRT_DEADLINE >= flr_start_at[a] + 600;
+      wait_done(others[i], 4000);
+      h = others[i].header_dw;
+      racing_reads += racing;
+      check(!h[CM_EH_RESET], $sformatf("%s: VF %0d read %0d header %h", what, b, i, h));
+      check(
+          !racing || h[7:0] > 0 && !h[CM_EH_EXPIRED], $sformatf(
+          "%s: VF %0d read %0d waiting at flr_req, header %h, expected refill words", what, b, i, h
+          ));
+    end
+    $display(
+        "%s: FLR %0d cycles after refill resumed, flr_done after %0d, %0d of VF %0d reads open (%0d reset), %0d of VF %0d waiting, %0d entries in flight",
+        what, flr_start_at[a] - resumed, latency, count_set(open), a, reset_count, count_set(
+        waiting), b, in_flight);
+    repeat (host.grace + 500) @(posedge clk);
+    no_posted_since(a, a, flr_done_at[a], what);
+    if (round == 0) expect_reset_state(a, what);
+  end
+  check(racing_reads > 0, "flr_refill: no round had a read of the other VF waiting at flr_req");
+  start_ring(a, 6, 4);
+  wait_entries(a, 6, 60000, "flr_refill after the last FLR");
+  quiesce(40000);
+endtask
+
+// REC_FLR_SHARE
+// The run without the FLR writes every delivery; the FLR run reads them back
+// and compares each VF over the same window
+localparam int SHARE_SETTLE = 60000;
+localparam int SHARE_TARGET = 6;
+
+task automatic write_deliveries(string path);
+  int fd = $fopen(path, "w");
+  foreach (ref_model.window_log[i]) begin
+    cm_expect e = ref_model.window_log[i];
+    if (e.seen && e.bytes > 0) $fdisplay(fd, "D %0d %0d %0d", e.first_cycle, e.req.func, e.bytes);
+  end
+  foreach (host.log[i])
+    if (host.log[i].kind == HOST_ENTRY)
+      $fdisplay(fd, "D %0d %0d 64", host.log[i].cycle, host.log[i].func);
+  $fclose(fd);
+endtask
+
+task automatic read_deliveries(string path, longint start, longint stop, output bit found,
+                               ref longint bytes[CM_NFUNC]);
+  int fd = $fopen(path, "r");
+  string tag;
+  longint cycle;
+  int func;
+  int amount;
+  foreach (bytes[g]) bytes[g] = 0;
+  found = fd != 0;
+  check(found, $sformatf("flr_share: no deliveries of the run without the FLR in %s", path));
+  if (fd == 0) return;
+  while ($fscanf(
+      fd, "%s %d %d %d", tag, cycle, func, amount
+  ) == 4)
+    if (cycle >= start && cycle < stop && func >= 0 && func < CM_NFUNC) bytes[func] += amount;
+  $fclose(fd);
+endtask
+
+task automatic share_traffic(int weight[CM_NFUNC]);
+  for (int g = 1; g <= CM_NVF; g++) set_weight(g, weight[g]);
+  for (int g = 1; g <= CM_NVF; g++) begin
+    if (g % 2 == 0) start_ring(g, 8, 0);
+    else start_reading(g);
+  end
+endtask
+
+task automatic test_flr_share(bit pf);
+  int weight[CM_NFUNC];
+  longint base[CM_NFUNC];
+  longint got[CM_NFUNC];
+  longint refill_cycles = 4096;
+  longint flr_at;
+  longint window_end;
+  longint latency = 0;
+  longint back_at[CM_NFUNC];
+  bit with_flr = !$test$plusargs("NO_FLR");
+  string base_path;
+  bit found;
+  int misses = 0;
+  void'($value$plusargs("REFILL_CYCLES=%d", refill_cycles));
+  boot(16'h0400);
+  random_credits();
+  wait_healthy(SRC_ALL, 20000);
+  for (int g = 1; g <= CM_NVF; g++) weight[g] = $urandom_range(8, 1);
+  share_traffic(weight);
+  repeat (SHARE_SETTLE) @(posedge clk);
+  flr_at = vif.cycle;
+
+  if (with_flr && !pf) begin
+    int f = SHARE_TARGET;
+    ring[f].running = 0;
+    flr(f, latency);
+    start_ring(f, 8, 0);
+  end else if (with_flr) begin
+    stop_all();
+    flr(0, latency);
+
+    // VFs come back with their weights, rings and readers
+    share_traffic(weight);
+  end
+  // A ring of weight 1 among 32 VFs gets an entry about every 80,000 cycles
+  window_end = flr_at + latency + refill_cycles;
+  while (vif.cycle < flr_at + 4000 + refill_cycles + (pf ? 120000 : 20000)) @(posedge clk);
+
+  if (!with_flr) begin
+    write_deliveries("deliveries.txt");
+    $display("flr_share: deliveries of the run without the FLR written up to cycle %0d", vif.cycle);
+    stop_all();
+    quiesce(40000);
+    return;
+  end
+
+  // Both runs must agree up to the FLR, or the comparison means nothing
+  if (!$value$plusargs("BASE=%s", base_path)) base_path = "deliveries.txt";
+  read_deliveries(base_path, 0, flr_at, found, base);
+  for (int g = 1; g <= CM_NVF; g++) begin
+    got[g] = delivered(g, 0, flr_at);
+    check(!found || got[g] == base[g], $sformatf(
+          "flr_share: VF %0d has %0d bytes before the FLR, %0d in the run without it",
+          g,
+          got[g],
+          base[g]
+          ));
+  end
+
+  $display("flr_share: %s FLR at cycle %0d, flr_done after %0d cycles (limit 4000)",
+           pf ? "PF" : $sformatf("VF %0d", SHARE_TARGET), flr_at, latency);
+  check(latency <= 4000, $sformatf("flr_share: FLR took %0d cycles", latency));
+  read_deliveries(base_path, flr_at, window_end, found, base);
+  if (!pf) begin
+    $display("flr_share: window from flr_req to flr_done plus %0d refill cycles, %0d cycles",
+             refill_cycles, window_end - flr_at);
+    $display("flr_share:  VF weight  kind   without    with    loss  limit");
+    for (int g = 1; g <= CM_NVF; g++) begin
+      longint loss;
+      real limit = 0.1 * base[g];
+      bit miss;
+      got[g] = delivered(g, flr_at, window_end);
+      loss   = base[g] - got[g];
+      miss   = g != SHARE_TARGET && real'(loss) > limit;
+      misses += miss;
+      $display("flr_share: %3d %6d  %s %8d %7d %7d %6.1f%s", g, weight[g],
+               g % 2 ? "read " : "ring ", base[g], got[g], loss, limit,
+               g == SHARE_TARGET ? "  reset" : miss ? "  MISS" : "");
+    end
+    check(misses == 0, $sformatf(
+          "flr_share: %0d VFs lost more than 10%% of their share over the FLR window", misses));
+  end else begin
+    // Every VF is reset, so each is measured by the time it is served again
+    longint worst = 0;
+    $display("flr_share_pf: VFs re-enabled at cycle %0d, window of %0d cycles after it",
+             flr_at + latency, refill_cycles);
+    $display("flr_share_pf:  VF weight  kind   without    with  first bytes after");
+    for (int g = 1; g <= CM_NVF; g++) begin
+      back_at[g] = -1;
+      foreach (ref_model.window_log[i]) begin
+        cm_expect e = ref_model.window_log[i];
+        if (e.seen && e.bytes > 0 && e.req.func == g && e.first_cycle >= flr_at + latency &&
+            (back_at[g] < 0 || e.first_cycle < back_at[g]))
+          back_at[g] = e.first_cycle;
+      end
+      foreach (host.log[i])
+      if (host.log[i].func == g && host.log[i].kind == HOST_ENTRY && host.log[i].cycle >=
+          flr_at + latency && (back_at[g] < 0 || host.log[i].cycle < back_at[g]))
+        back_at[g] = host.log[i].cycle;
+      got[g] = delivered(g, flr_at, window_end);
+      if (back_at[g] >= 0 && back_at[g] - flr_at - latency > worst)
+        worst = back_at[g] - flr_at - latency;
+      check(back_at[g] >= 0, $sformatf("flr_share_pf: VF %0d never served after re-enable", g));
+      $display("flr_share_pf: %3d %6d  %s %8d %7d %8d", g, weight[g], g % 2 ? "read " : "ring ",
+               base[g], got[g], back_at[g] < 0 ? -1 : back_at[g] - flr_at - latency);
+    end
+    $display("flr_share_pf: every VF served again within %0d cycles of re-enable", worst);
+  end
+  stop_all();
+  quiesce(40000);
+endtask
+
+// REC_RESET_TRAFFIC
+task automatic test_reset_traffic();
+  cm_req after[$];
+  cm_req r;
+  longint release_cycle;
+  longint start;
+  int lost_before;
+  boot(16'h0500);
+  random_credits();
+  ctrl.np_allowance_pct = 100;
+  for (int g = 1; g <= CM_NVF; g++) vif.msix_en[g] = 1'b1;
+  wait_healthy(SRC_ALL, 20000);
+  write_reg(0, CM_POOL_CFG + 4 * 3, 32'h0A03);
+  write_reg(0, CM_HRT_CFG + 4 * 3, 32'h4);
+
+  // EVERY CLASS OF TRAFFIC
+  for (int g = 2; g <= 12; g += 2) start_ring(g, 6, 2);
+  for (int g = 1; g <= 7; g += 2) start_reading(g);
+  traffic_on = 1;
+  fork
+    register_loop(2, 100);
+    register_loop(0, 100);
+    read_loop(9, 1, 16, 50);
+  join_none
+  for (int g = 2; g <= 12; g += 2) wait_entries(g, 6, 100000, "reset_traffic");
+  while (host.messages_seen == 0 && vif.cycle < 300000) @(posedge clk);
+  repeat ($urandom_range(400)) @(posedge clk);
+  while (ctrl.outstanding.size() == 0 || !vif.tx_valid) @(posedge clk);
+  $display("reset_traffic: rst_n asserted at cycle %0d with %0d reads outstanding, tx_valid high",
+           vif.cycle, ctrl.outstanding.size());
+  lost_before = ctrl.lost_at_reset;
+  stop_all();
+  traffic_on = 0;
+  vif.rst_n <= 1'b0;
+  repeat (20) @(posedge clk);
+  check(ctrl.lost_at_reset > lost_before, "reset_traffic: no read was outstanding at reset");
+
+  // Presented during reset and held, so that they go in the first cycle RX opens
+  ctrl.drive_in_reset = 1;
+  after.push_back(guest[0].make(REQ_MRD, CM_POOL_CFG + 4 * 3, 1, "read after reset"));
+  after.push_back(guest[3].make(REQ_MRD, CM_RING_CTRL, 2, "read after reset"));
+  after.push_back(guest[3].make(REQ_MRD, CM_REGION_MSIX + CM_MSIX_CTRL, 1, "read after reset"));
+  after.push_back(guest[0].make(REQ_MRD, CM_HRT_CFG + 4 * 3, 1, "read after reset"));
+  foreach (after[i]) guest[after[i].func].send_now(after[i]);
+  repeat (2) @(posedge clk);
+  vif.rst_n <= 1'b1;
+  @(posedge clk);
+  release_cycle = vif.cycle;
+  foreach (after[i]) wait_done(after[i], 3000);
+  ctrl.drive_in_reset = 0;
+  check(after[0].arrival == rx_open_at, $sformatf(
+        "reset_traffic: first access taken at cycle %0d, RX opened at %0d",
+        after[0].arrival,
+        rx_open_at
+        ));
+  check(after[0].first_dw == 32'h4008 && after[3].first_dw == 32'h2, $sformatf(
+        "reset_traffic: POOL_CFG(3) %h HRT_CFG(3) %h after reset",
+        after[0].first_dw,
+        after[3].first_dw
+        ));
+  $display("reset_traffic: RX open %0d cycles after release, %0d reads dropped by the model",
+           rx_open_at - release_cycle, ctrl.lost_at_reset - lost_before);
+  expect_reset_state(4, "reset_traffic");
+
+  // Everything works again
+  wait_healthy(SRC_ALL, 20000);
+  $display("reset_traffic: sources healthy again at cycle %0d", vif.cycle);
+  for (int g = 2; g <= 12; g += 2) start_ring(g, 7, 3);
+  for (int g = 1; g <= 7; g += 2) start_reading(g);
+  traffic_on = 1;
+  fork
+    register_loop(4, 100);
+  join_none
+  for (int g = 2; g <= 12; g += 2) wait_entries(g, 6, 100000, "reset_traffic after reset");
+  start = vif.cycle;
+  while (host.msix[2].total() == 0 && vif.cycle < start + 60000) @(posedge clk);
+  check(host.msix[2].total() > 0, "reset_traffic: no MSI-X message of VF 2 after reset");
+  guest[11].window_read(CM_RD_MAX_DW, r);
+  wait_done(r, 4000);
+  stop_all();
+  quiesce(40000);
+endtask
+
+// REC_RECOVER_RINGS AND REC_ZEROIZE_RINGS
+// A read sent in the cycle after the write that it follows on RX
+task automatic write_then_read(int f, bit [15:0] off, bit [31:0] data, int reader,
+                               bit [15:0] read_off, int len, output cm_req write,
+                               output cm_req read);
+  write = guest[f].make(REQ_MWR, off, 1, "command");
+  write.data[0] = data;
+  read = guest[reader].make(REQ_MRD, read_off, len, "access after the command");
+  while (ctrl.p_queue.size() > 0) @(posedge clk);
+  guest[f].send_now(write);
+  while (ctrl.p_queue.size() > 0) @(negedge clk);
+
+  // Ahead of the reads other guests have queued, so it is the next TLP on RX
+  guest[reader].send_now(read);
+  void'(ctrl.np_queue.pop_back());
+  ctrl.np_queue.push_front(read);
+  wait_done(read, 4000);
+endtask
+
+task automatic rings_moving(int first, int last, longint earlier[CM_NFUNC], string what);
+  for (int g = first; g <= last; g++) wait_entries(g, earlier[g] + 2, 60000, what);
+endtask
+
+task automatic test_recover_rings();
+  longint earlier[CM_NFUNC];
+  bit [31:0] value;
+  cm_req write;
+  cm_req read;
+  boot(16'h0600);
+  random_credits();
+  wait_healthy(SRC_ALL, 20000);
+  for (int g = 1; g <= 8; g++) start_ring(g, 6 + g % 4, g % 3);
+  for (int g = 9; g <= 12; g++) start_reading(g);
+  traffic_on = 1;
+  fork
+    register_loop(1, 300);
+  join_none
+  for (int g = 1; g <= 8; g++) wait_entries(g, 4, 100000, "recover_rings");
+
+  for (int s = 0; s < CM_NSRC; s++) begin
+    string what = $sformatf("recover_rings, source %0d", s);
+    for (int g = 1; g <= 8; g++) earlier[g] = host.ring[g].entries;
+    write_then_read(0, CM_SRC_CTRL, 32'h1 << s, 0, CM_SRC_STATE, 1, write, read);
+    value = read.first_dw;
+    check(read.arrival > write.arrival && read.arrival <= write.arrival + 10, $sformatf(
+          "%s: read taken %0d cycles after the write", what, read.arrival - write.arrival));
+    for (int k = 0; k < CM_NSRC; k++)
+    check(src_state(value, k) == (k == s ? CM_SRC_STARTUP : CM_SRC_HEALTHY), $sformatf(
+          "%s: SRC_STATE %h in the access after the recover", what, value));
+
+    // A window read right behind the command on a ring VF
+    write_then_read(0, CM_SRC_CTRL, 32'h0, 3, CM_REGION_WINDOW, CM_RD_MAX_DW, write, read);
+    check(!read.header_dw[CM_EH_RESET], $sformatf(
+          "%s: window read after the recover has header %h", what, read.header_dw));
+    rings_moving(1, 8, earlier, what);
+    wait_healthy(4'b0001 << s, 20000);
+    $display("%s: every ring wrote on, source healthy again at cycle %0d", what, vif.cycle);
+  end
+  stop_all();
+  quiesce(40000);
+endtask
+
+// Polls POOL_ZERO with a register read of a ring VF right behind each poll,
+// so the read behind the first clear poll is the first access after the
+// sweep. A window read of that VF follows it.
+task automatic zeroize_rings(bit [31:0] command, int f, string what);
+  cm_req poll;
+  cm_req next;
+  cm_req window;
+  longint start;
+  longint duration;
+  bit busy = 1;
+  bit saw_busy = 0;
+  if (command[CM_POOL_ZERO_ALL]) cut_pools(0, CM_NVF);
+  else cut_pools(command[5:0], command[5:0]);
+  write_reg(0, CM_POOL_ZERO, command | (32'h1 << CM_POOL_ZERO_GO));
+  start = vif.cycle;
+  while (busy && vif.cycle < start + 20000) begin
+    guest[0].reg_read(CM_POOL_ZERO, 1, poll);
+    guest[f].reg_read(CM_FN_LEVEL, 1, next);
+    wait_done(poll, 4000);
+    busy = poll.first_dw[CM_POOL_ZERO_BUSY];
+    saw_busy |= busy;
+  end
+  duration = vif.cycle - start;
+  guest[f].window_read(CM_RD_MAX_DW, window);
+  check(saw_busy, $sformatf("%s: POOL_ZERO never showed busy", what));
+  check(!busy, $sformatf("%s: zeroize still busy after %0d cycles", what, duration));
+  wait_done(next, 4000);
+  wait_done(window, 4000);
+  check(!window.header_dw[CM_EH_RESET] && !window.header_dw[CM_EH_BUSY], $sformatf(
+        "%s: window read after the sweep has header %h", what, window.header_dw));
+  $display("%s: busy clear after %0d cycles, FN_LEVEL %0d right after, next read header %h", what,
+           duration, next.first_dw, window.header_dw);
+endtask
+
+task automatic test_zeroize_rings();
+  longint earlier[CM_NFUNC];
+  boot(16'h0700);
+  random_credits();
+  wait_healthy(SRC_ALL, 20000);
+  for (int g = 1; g <= 8; g++) start_ring(g, 6 + g % 4, g % 3);
+  for (int g = 9; g <= 12; g++) start_reading(g);
+  traffic_on = 1;
+  fork
+    register_loop(2, 300);
+  join_none
+  for (int g = 1; g <= 8; g++) wait_entries(g, 4, 100000, "zeroize_rings");
+
+  for (int round = 0; round < 4; round++) begin
+    bit all = round % 2;
+    int f = 1 + $urandom_range(7);
+    string what = $sformatf(
+        "zeroize_rings round %0d (%s)", round, all ? "all pools" : $sformatf("VF %0d", f)
+    );
+    for (int g = 1; g <= 8; g++) earlier[g] = host.ring[g].entries;
+    zeroize_rings(all ? (32'h1 << CM_POOL_ZERO_ALL) : 32'(f), f, what);
+    rings_moving(1, 8, earlier, what);
+    repeat ($urandom_range(3000)) @(posedge clk);
+  end
+  stop_all();
+  quiesce(40000);
+endtask
