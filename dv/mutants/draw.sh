@@ -35,7 +35,7 @@ code_re=" == | != | && | \|\| | < | >= | \+ | - |1'b1|1'b0|\(!| & | \| |~"
 
 rng() { openssl enc -aes-256-ctr -pass pass:"$1" -nosalt </dev/zero 2>/dev/null; }
 
-candidates=$(grep -nE "$code_re" rtl/"$unit"/*.v |
+candidates=$(grep -HnE "$code_re" rtl/"$unit"/*.v |
   grep -vE ':[0-9]+:\s*(//|localparam|parameter|input|output|wire\s*\[|reg\s*\[|`|for\s*\()' || true)
 control=$(grep -E "$control_re" <<<"$candidates" || true)
 data=$(grep -vE "$control_re" <<<"$candidates" || true)
