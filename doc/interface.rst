@@ -1016,6 +1016,9 @@ The protocol models check these rules (see the protocol model notes).
   over in that cycle is discarded if it matches the invalidation. The
   invalidation then records the newest number given, waits until every
   write up to it has retired, and enqueues its completion.
+- Write numbers are compared modulo 256. While the oldest invalidation still
+  waiting recorded a number 96 or more behind the next one to give, the
+  cache takes no lookup, so no record can fall 128 numbers behind.
 - A clear is visible to a final lookup in the same cycle. A final-lookup hit
   on a cleared page that has not been numbered yet is cancelled, and its
   staged entry is discarded.

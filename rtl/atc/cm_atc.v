@@ -172,6 +172,7 @@ module cm_atc (
   wire [          5:0] miss_func;
   wire [       PW-1:0] miss_page;
   wire                 inst_valid;
+  wire                 inst_keep;
   wire [          5:0] inst_func;
   wire [       PW-1:0] inst_page;
   wire [       PW-1:0] inst_addr;
@@ -185,14 +186,18 @@ module cm_atc (
   wire [       PW-1:0] clr_page;
   wire [       PW-1:0] clr_mask;
   wire [CM_WSEQ_W-1:0] seq_next;
+  wire                 number_hold;
+  wire                 look_ready;
+
+  assign atc_dma_lk_ready = look_ready && !number_hold;
 
   cm_atc_look u_look (
       .clk       (clk),
       .rst_n     (rst_n),
       .ats_en    (ats_en),
       .ring_on   (dma_atc_ring_on),
-      .lk_valid  (dma_atc_lk_valid),
-      .lk_ready  (atc_dma_lk_ready),
+      .lk_valid  (dma_atc_lk_valid && !number_hold),
+      .lk_ready  (look_ready),
       .lk_room   (lk_room),
       .lk_kind   (dma_atc_lk_kind),
       .lk_func   (dma_atc_lk_func),
@@ -207,7 +212,7 @@ module cm_atc (
       .miss_kind (miss_kind),
       .miss_func (miss_func),
       .miss_page (miss_page),
-      .inst_valid(inst_valid),
+      .inst_keep (inst_keep),
       .inst_func (inst_func),
       .inst_page (inst_page),
       .inst_addr (inst_addr),
@@ -255,6 +260,7 @@ module cm_atc (
       .clr_mask     (clr_mask),
       .func_clr     (func_clr),
       .inst_valid   (inst_valid),
+      .inst_keep    (inst_keep),
       .inst_func    (inst_func),
       .inst_page    (inst_page),
       .inst_addr    (inst_addr),
@@ -281,25 +287,26 @@ module cm_atc (
   assign atc_txa_inv_eop = 1'b1;
 
   cm_atc_inval u_inval (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .inv_valid(inv_valid),
-      .inv_func (inv_func),
-      .inv_itag (inv_itag),
-      .inv_rid  (inv_rid),
-      .inv_page (inv_page),
-      .inv_mask (inv_mask),
-      .seq_next (seq_next),
-      .oldest   (dma_atc_oldest),
-      .clr_valid(clr_valid),
-      .clr_func (clr_func),
-      .clr_page (clr_page),
-      .clr_mask (clr_mask),
-      .cpl_valid(atc_txa_inv_valid),
-      .cpl_ready(txa_atc_inv_ready),
-      .cpl_data (atc_txa_inv_data),
-      .ev_inval (ev_inval),
-      .ev_sweep (ev_sweep)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .inv_valid  (inv_valid),
+      .inv_func   (inv_func),
+      .inv_itag   (inv_itag),
+      .inv_rid    (inv_rid),
+      .inv_page   (inv_page),
+      .inv_mask   (inv_mask),
+      .seq_next   (seq_next),
+      .oldest     (dma_atc_oldest),
+      .clr_valid  (clr_valid),
+      .clr_func   (clr_func),
+      .clr_page   (clr_page),
+      .clr_mask   (clr_mask),
+      .cpl_valid  (atc_txa_inv_valid),
+      .cpl_ready  (txa_atc_inv_ready),
+      .cpl_data   (atc_txa_inv_data),
+      .ev_inval   (ev_inval),
+      .ev_sweep   (ev_sweep),
+      .number_hold(number_hold)
   );
 
   // FILL AND CLEAR PULSES

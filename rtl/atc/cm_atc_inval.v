@@ -27,7 +27,8 @@ module cm_atc_inval (
     output wire [127:0] cpl_data,
 
     output wire ev_inval,
-    output wire ev_sweep
+    output wire ev_sweep,
+    output reg  number_hold  // pause write numbering
 );
 
   // The shared include files hold more fields than one module uses.
@@ -232,6 +233,22 @@ module cm_atc_inval (
           end
         end
       endcase
+    end
+  end
+
+  // NUMBER ROOM
+  // Records are compared modulo 256. An invalidation can wait in the queue
+  // while earlier ones wait for TX, so numbering pauses before the oldest
+  // record still waiting falls 128 numbers behind.
+  wire guard_valid = (state_q == ST_DRAIN) || !queue_empty;
+  wire [SW-1:0] guard_record = (state_q == ST_DRAIN) ? record_q : head_record;
+  wire [SW-1:0] guard_gap = seq_next - guard_record;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      number_hold <= 1'b0;
+    end else begin
+      number_hold <= guard_valid && (guard_gap >= 8'd96);
     end
   end
 
