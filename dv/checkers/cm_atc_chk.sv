@@ -27,7 +27,7 @@ module cm_atc_chk (
     input logic [127:0] inv_data,
     input logic         err_valid,
     input logic [  5:0] err_func,
-    input logic         inst_valid,
+    input logic         inst_keep,
     input logic         clr_valid,
     input logic [  7:0] seq_next,
     input logic [  7:0] drain_record,
@@ -104,7 +104,7 @@ module cm_atc_chk (
 
   // Installs are at least two cycles apart, which the replacement choice needs.
   a_install_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) inst_valid |=> !inst_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) inst_keep |=> !inst_keep)
   else $error("cm_atc: installs in consecutive cycles");
 
   // TRANSLATION REQUESTS
@@ -231,7 +231,7 @@ bind cm_atc cm_atc_chk u_cm_atc_chk (
     .inv_data(atc_txa_inv_data),
     .err_valid(atc_ctl_err_valid),
     .err_func(atc_ctl_err_func),
-    .inst_valid(inst_valid),
+    .inst_keep(inst_keep),
     .clr_valid(clr_valid),
     .seq_next(seq_next),
     .drain_record(u_inval.record_q),

@@ -171,7 +171,6 @@ module cm_atc (
   wire [          1:0] miss_kind;
   wire [          5:0] miss_func;
   wire [       PW-1:0] miss_page;
-  wire                 inst_valid;
   wire                 inst_keep;
   wire [          5:0] inst_func;
   wire [       PW-1:0] inst_page;
@@ -259,7 +258,6 @@ module cm_atc (
       .clr_page     (clr_page),
       .clr_mask     (clr_mask),
       .func_clr     (func_clr),
-      .inst_valid   (inst_valid),
       .inst_keep    (inst_keep),
       .inst_func    (inst_func),
       .inst_page    (inst_page),

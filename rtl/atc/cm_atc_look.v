@@ -27,14 +27,14 @@ module cm_atc_look (
     output wire [51:0] miss_page,
 
     // install
-    input  wire        inst_valid,
+    input  wire        inst_keep,  // install not cleared in its own cycle
     input  wire [ 5:0] inst_func,
     input  wire [51:0] inst_page,
     input  wire [51:0] inst_addr,
     input  wire        inst_untr,
     input  wire        inst_cur,
     input  wire        inst_next,
-    output wire        inst_fill,   // installed and kept
+    output wire        inst_fill,  // installed and kept
 
     // clears
     input wire        clr_valid,
@@ -85,17 +85,11 @@ module cm_atc_look (
   end
 
   // INSTALL
-  // A completion handed over in the cycle of a clear that covers it is
-  // applied first and then cleared, so it never becomes valid.
-  wire inst_killed = func_clr[inst_func] ||
-      (clr_valid && (inst_func == clr_func) && (((inst_page ^ clr_page) & ~clr_mask) == {PW{1'b0}}));
-
   reg [N-1:0] victim_q;  // one-hot
   reg [N-1:0] rr_q;  // round-robin start and every entry above it
 
   reg victim_is_free_q;
 
-  wire inst_keep = inst_valid && !inst_killed;
   wire [N-1:0] inst_vec = inst_keep ? victim_q : {N{1'b0}};
 
   assign inst_fill = inst_keep;
@@ -257,13 +251,20 @@ module cm_atc_look (
   // The victim is chosen a cycle ahead from flops only. Installs come from
   // completions with data, which take two beats, so no install can use a
   // choice made before the previous install landed.
+  //
+  // The round robin only matters with every entry valid, so the candidates
+  // are ~keep_q or, with every entry kept, all entries. All four first-bit
+  // searches run side by side and the reductions only pick among them.
   wire [N-1:0] free_vec = ~valid_q;
-  wire [N-1:0] open_vec = valid_q & ~keep_q;
-  wire [N-1:0] cand_vec = (|open_vec) ? open_vec : valid_q;
+  wire [N-1:0] open_vec = ~keep_q;
+  wire [N-1:0] open_high = open_vec & rr_q;
   wire [N-1:0] free_first = free_vec & ~below_any(free_vec);
-  wire [N-1:0] cand_high = cand_vec & rr_q;
-  wire [N-1:0] cand_pool = (|cand_high) ? cand_high : cand_vec;
-  wire [N-1:0] cand_first = cand_pool & ~below_any(cand_pool);
+  wire [N-1:0] open_high_first = open_high & ~below_any(open_high);
+  wire [N-1:0] open_first = open_vec & ~below_any(open_vec);
+  wire [N-1:0] rr_first = rr_q & ~below_any(rr_q);
+  wire [N-1:0] open_pick = (|open_high) ? open_high_first : open_first;
+  wire [N-1:0] full_pick = (|rr_q) ? rr_first : {{(N - 1) {1'b0}}, 1'b1};
+  wire [N-1:0] cand_first = (|open_vec) ? open_pick : full_pick;
   wire use_rr = inst_keep && !victim_is_free_q;
 
   // CONTROL FLOPS

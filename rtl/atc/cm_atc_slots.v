@@ -35,7 +35,7 @@ module cm_atc_slots (
     input wire [32:0] func_clr,
 
     // install
-    output wire        inst_valid,
+    output wire        inst_keep,  // installed and not cleared in this cycle
     output wire [ 5:0] inst_func,
     output wire [51:0] inst_page,
     output wire [51:0] inst_addr,
@@ -501,15 +501,28 @@ module cm_atc_slots (
   end
 
   // INSTALL
+  // A clear in the cycle of the install drops it. The test is taken per slot
+  // against the slot's own page, so the completion only selects a ready bit.
+  reg [NS-1:0] keep_ok;
+
+  always @(*) begin
+    for (s = 0; s < NS; s = s + 1) begin
+      keep_ok[s] = wait_vec[s] && !stale_q[s] && !overlap[s] && (func_q[s] == cpl_func)
+          && (gen_q[s] == cpl_gen);
+    end
+  end
+
   wire [PW-1:0] req_iova = page_q[cpl_slot];
 
-  assign inst_valid = cpl_success;
-  assign inst_func  = cpl_func;
-  assign inst_page  = req_iova;
-  assign inst_addr  = cpl_untr ? req_iova : ((cpl_page & ~cpl_mask) | (req_iova & cpl_mask));
-  assign inst_untr  = cpl_untr;
-  assign inst_cur   = want_cur_q[cpl_slot];
-  assign inst_next  = want_next_q[cpl_slot];
+  assign inst_keep = cpl_valid && (cpl_tag[9:SLW+GW] == 2'd0) && (cpl_status == CM_CPL_SC)
+      && cpl_write && keep_ok[cpl_slot];
+
+  assign inst_func = cpl_func;
+  assign inst_page = req_iova;
+  assign inst_addr = cpl_untr ? req_iova : ((cpl_page & ~cpl_mask) | (req_iova & cpl_mask));
+  assign inst_untr = cpl_untr;
+  assign inst_cur = want_cur_q[cpl_slot];
+  assign inst_next = want_next_q[cpl_slot];
 
   // REPORTS
   always @(posedge clk or negedge rst_n) begin

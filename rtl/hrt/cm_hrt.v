@@ -87,21 +87,14 @@ module cm_hrt (
   // REGISTERED INPUTS
   reg [NF-1:0] nonempty_q;
   reg [NF-1:0] flr_q;
-  reg [CM_LEVEL_W-1:0] level_q[0:NF-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nonempty_q <= {NF{1'b0}};
       flr_q      <= {NF{1'b0}};
-      for (f = 0; f < NF; f = f + 1) begin
-        level_q[f] <= {CM_LEVEL_W{1'b0}};
-      end
     end else begin
       nonempty_q <= pool_hrt_nonempty;
       flr_q      <= ctl_flr_busy;
-      for (f = 0; f < NF; f = f + 1) begin
-        level_q[f] <= pool_hrt_level[f*CM_LEVEL_W+:CM_LEVEL_W];
-      end
     end
   end
 
@@ -154,6 +147,8 @@ module cm_hrt (
   reg [NF*LW-1:0] held_flat;
   reg [NF-1:0] want_q;  // request pushed last cycle, not yet in claimed_q
   reg [3:0] want_words_q;
+  reg [CLAIM_W-1:0] claimed_next[0:NF-1];
+  reg [NF-1:0] above_q;  // pool level above claimed_q
   reg [NF-1:0] avail;  // pool holds words that no request has claimed yet
   reg [NF-1:0] wake_ok;
 
@@ -161,10 +156,12 @@ module cm_hrt (
   // grant, which covers the lag of the pool's level. The pool serves requests
   // in order, so a read that finds its level above the claims always gets a
   // word, and a read that does not waits rather than completing empty.
+  // The level is compared with the claims on their way into the flops, so the
+  // pick starts from above_q and not from the comparator.
   always @(*) begin
     for (f = 0; f < NF; f = f + 1) begin
       held_flat[f*LW+:LW] = held_q[f];
-      avail[f] = nonempty_q[f] & ~want_q[f] & (level_q[f] > claimed_q[f]);
+      avail[f] = nonempty_q[f] & ~want_q[f] & above_q[f];
       wake_ok[f] = avail[f] & ~flr_q[f];
     end
   end
@@ -185,6 +182,7 @@ module cm_hrt (
   wire [META_W-1:0] pick_meta;
   wire              pick_expired;
   wire              pick_reset;
+  wire              pick_want;
   wire              alloc_valid;
   wire              lane_ready;
   wire              lane_valid;
@@ -212,6 +210,7 @@ module cm_hrt (
       .pick_meta    (pick_meta),
       .pick_expired (pick_expired),
       .pick_reset   (pick_reset),
+      .pick_want    (pick_want),
       .lane_ready   (lane_ready),
       .lane_valid   (lane_valid),
       .lane_func    (lane_func),
@@ -273,7 +272,6 @@ module cm_hrt (
   assign alloc_valid = arr_valid & arr_hold;
   assign arr_go = alloc_valid | arr_job_fire;
 
-  wire pick_want = ~pick_reset & nonempty_q[pick_func];
   wire arr_want = arr_multi & arr_nonempty;
 
   wire job_push = pick_fire | arr_job_fire;
@@ -377,6 +375,14 @@ module cm_hrt (
   reg  [   3:0] release2_words_q;
   wire [NF-1:0] release_dec = release2_q ? one << release2_func_q : {NF{1'b0}};
 
+  always @(*) begin
+    for (f = 0; f < NF; f = f + 1) begin
+      claimed_next[f] = claimed_q[f] +
+          (want_q[f] ? {{(CLAIM_W - 4) {1'b0}}, want_words_q} : {CLAIM_W{1'b0}}) -
+          (release_dec[f] ? {{(CLAIM_W - 4) {1'b0}}, release2_words_q} : {CLAIM_W{1'b0}});
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (f = 0; f < NF; f = f + 1) begin
@@ -384,6 +390,7 @@ module cm_hrt (
         inside_q[f]  <= {INSIDE_W{1'b0}};
         claimed_q[f] <= {CLAIM_W{1'b0}};
       end
+      above_q            <= {NF{1'b0}};
       want_q             <= {NF{1'b0}};
       want_words_q       <= 4'd0;
       release1_q         <= 1'b0;
@@ -401,9 +408,8 @@ module cm_hrt (
             {{(LW - 1) {1'b0}}, pick_dec[f]} - {{(LW - 1) {1'b0}}, lane_dec[f]};
         inside_q[f] <= inside_q[f] + {{(INSIDE_W - 1) {1'b0}}, rxd_dec[f]} -
             {{(INSIDE_W - 1) {1'b0}}, done_dec[f]} - {{(INSIDE_W - 1) {1'b0}}, exp_done_dec[f]};
-        claimed_q[f] <= claimed_q[f] +
-            (want_q[f] ? {{(CLAIM_W - 4) {1'b0}}, want_words_q} : {CLAIM_W{1'b0}}) -
-            (release_dec[f] ? {{(CLAIM_W - 4) {1'b0}}, release2_words_q} : {CLAIM_W{1'b0}});
+        claimed_q[f] <= claimed_next[f];
+        above_q[f] <= pool_hrt_level[f*CM_LEVEL_W+:CM_LEVEL_W] > claimed_next[f];
         hrt_flr_done[f] <= (inside_q[f] == {INSIDE_W{1'b0}});
       end
       want_q             <= want_dec;

@@ -24,6 +24,7 @@ module cm_hrt_entries #(
     output wire [META_W-1:0] pick_meta,
     output wire              pick_expired,
     output wire              pick_reset,
+    output wire              pick_want,     // pool not empty and function not in FLR
 
     // expired-read lane pick
     input  wire              lane_ready,
@@ -61,6 +62,8 @@ module cm_hrt_entries #(
   reg [N-1:0] head;
   reg [N-1:0] wake_cand;
   reg [N-1:0] same_func;
+  reg [N-1:0] in_flr;
+  reg [N-1:0] has_words;
   integer i;
 
   always @(*) begin
@@ -68,6 +71,8 @@ module cm_hrt_entries #(
       head[i]      = ~|ahead_q[i];
       wake_cand[i] = valid_q[i] & head[i] & wake_ok[func_q[i]];
       same_func[i] = valid_q[i] & (func_q[i] == alloc_func);
+      in_flr[i]    = flr_q[func_q[i]];
+      has_words[i] = ~flr_q[func_q[i]] & ~empty_q[func_q[i]];
     end
   end
 
@@ -99,7 +104,10 @@ module cm_hrt_entries #(
   assign pick_func    = pick_func_mux;
   assign pick_meta    = pick_meta_mux;
   assign pick_expired = |(pick_vec & expired_q);
-  assign pick_reset   = flr_q[pick_func_mux];
+  // The FLR and pool bits are looked up per entry, beside the pick and not
+  // behind its function mux.
+  assign pick_reset   = |(pick_vec & in_flr);
+  assign pick_want    = |(pick_vec & has_words);
 
   // LANE PICK
   wire [        N-1:0] lane_vec = lane_cand & ~(lane_cand - 1'b1);
