@@ -12,8 +12,7 @@ document.
 
 Severity is serious for corruption, lost or repeated entropy, a hang or a
 missed target, and minor otherwise. A test named here is a make test
-(``make test-<name>``). Units that are not built yet carry their case in the
-test plan instead.
+(``make test-<name>``).
 
 Plan review
 ===========
@@ -36,7 +35,7 @@ Plan review
      - The final lookup numbers the write, the DMA engine reports the oldest
        number in flight, and a number retires when TX takes the write or it
        is dropped.
-     - protocol models (``make model``); ring tests in the test plan
+     - protocol models (``make model``), ats_dr1
    * - DR2
      - A translation request times out, its tag is reused for another page,
        and the late completion is installed for the new page.
@@ -44,7 +43,7 @@ Plan review
      - Tags carry a generation, a timed-out slot waits for its late
        completion or a second interval, and a mismatched completion is
        discarded and reported.
-     - protocol models; test plan
+     - protocol models, atc_late, ats_dr2
    * - DR3
      - A window fails on its last sample while its digest waits in a
        context, and a PF recover clears the flag before the digest leaves.
@@ -79,7 +78,7 @@ Plan review
      - serious
      - Ring takes are 16 words or nothing, the entry is staged in full, and
        a double error discards the staged entry.
-     - pool checker (grant of 16 or 0); ring tests in the test plan
+     - pool checker (grant of 16 or 0), ring_ded, pool_ring_race
    * - DR8
      - 32 held reads expire together and round robin pushes the last
        completion past 2,000 cycles.
@@ -92,19 +91,19 @@ Plan review
        entries strand in pools and output falls below 0.95.
      - serious
      - Ring functions are granted digests two at a time.
-     - pool_flr_pair (paired grants); throughput test in the test plan
+     - pool_flr_pair (paired grants), ring_throughput
    * - DR10
      - 96 live translation pages exceed the 64-entry cache and every ring
        access misses.
      - serious
      - Write-backs and MSI-X are untranslated, and the current and next
        pages of an enabled ring are never replaced.
-     - test plan
+     - atc_dr10, ats_dr10, ats_throughput
    * - DR11
      - A cap of one block never holds the 16 words a ring needs.
      - minor
      - Caps of 2 to 64 blocks.
-     - pool_drr (clamping), pool_ring_cap
+     - pool_drr (clamping), pool_ring_cap, ring_min_cap
    * - DR12
      - Header-only polls keep an idle guest's function active, so its share
        flows into a pool nobody reads.
@@ -130,7 +129,7 @@ Plan review
      - budget
      - None is possible without splitting a block. The target stays and
        each miss is listed.
-     - fairness test in the test plan
+     - top_fairness, ring_throughput
 
 Second review
 =============
@@ -161,7 +160,7 @@ Second review
      - When ATS enable falls, the function's entries are cleared, its
        outstanding requests marked stale and its unsent translated writes
        dropped, before any new lookup.
-     - protocol models; test plan
+     - protocol models, atc_ats, ats_r2
    * - R3
      - A ring function with a cap of 2 or 3 blocks holds 9 to 15 words: the
        ring needs 16 and refill has no room, so the ring stops.
@@ -175,7 +174,7 @@ Second review
      - Invalidate requests are always accepted. A full queue turns into
        pending bits per function and ITag and a flush of the function's
        entries.
-     - protocol models; test plan
+     - protocol models, atc_sweep, ats_r4
    * - R5
      - A ring function's FLR waits for the second digest of a pair after
        every source failed, so it never finishes.
@@ -245,7 +244,7 @@ Specification and design
      - serious
      - Clearing and marking stale happen in one cycle, and the clear wins
        over a completion handed over in that cycle.
-     - cycle model (``make model``); test plan
+     - cycle model (``make model``), atc_p1, ats_cross
    * - P2
      - A final lookup samples the cache in the cycle of the clear, or holds
        its hit in the second stage behind a full output queue, and gets its
@@ -253,7 +252,7 @@ Specification and design
      - serious
      - The clear reaches a first-stage lookup in the same cycle and cancels
        a hit held in the second stage.
-     - cycle model; test plan
+     - cycle model, atc_p2
    * - S8
      - With the deficit of an ineligible function capped at one grant, a
        read-fed VF that drops out of the active set for a few cycles loses
@@ -277,9 +276,10 @@ Specification and design
        the tracker or the TX arbiter's buffer of its port leaves behind them,
        up to nine completions.
      - minor
-     - None yet; listed as a known issue. The delay fits the read bound's
-       margin.
-     - review_expired_order (failing)
+     - Expired reads that take no words leave the tracker by a lane of their
+       own, with a registered stage, into an arbiter port that goes ahead of
+       every TLP not yet started.
+     - review_expired_order, txa_expired
    * - S11
      - A guest that sends more reads than its held-read limit to a full pool
        got busy completions, because an outstanding request claimed the
@@ -300,4 +300,44 @@ Specification and design
      - The translation cache had no way to report an unexpected completion.
      - minor
      - Function control takes a report from the translation cache.
-     - test plan
+     - atc_late, ats_dr2
+
+Integration of the rings and the cache
+======================================
+
+Faults found by the tests while the DMA ring engine, MSI-X and the
+translation cache were joined to the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 30 15
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - I1
+     - A translation completion handed over on RX right after an invalidate
+       for its page, but before the invalidate reached the head of its
+       queue, was taken as if it came first. A fault answer then counted
+       toward the ring's shutdown.
+     - minor
+     - An invalidate clears and marks stale in the cycle it is handed over,
+       and records its number in the next, before it queues.
+     - atc_p1
+   * - I2
+     - With records taken at arrival, an invalidation waiting behind others
+       whose completions TX holds can fall more than 128 write numbers
+       behind, and its modulo-256 drain check never ends.
+     - serious
+     - The cache takes no lookup while the oldest waiting record is 96
+       numbers behind.
+     - atc_sweep (seed 2 reached it before the fix)
+   * - I3
+     - The posted merge offered an invalidate completion, and while credits
+       held it, swapped it for a ring write that arrived later.
+     - serious
+     - A producer holds the merge from the cycle its first beat is offered.
+     - ats_dr1, ats_r4, pmux_busy
+

@@ -143,6 +143,18 @@ at its completion, so a read that passes the writes it reports fails.
        2 posted header and 8 data credits, tx_ready at 45%, bus mastering
        dropped every 200 to 2,000 cycles and doorbells every 5 to 60
        cycles: every granted word is written or counted in RING_DISCARDS
+   * - ring_wb_drop
+     - two 128-entry rings, TX stalled for 20 to 8,000 cycles behind an
+       entry of one ring, then its bus mastering off and on before TX
+       resumes, at RING_THRESH 0 and at 1,000 with at most 900 entries: no
+       vector 0 message, each write-back reports new entries that have all
+       arrived, RING_MSGS 0, RING_WBS equal to the write-backs received
+   * - ring_wb_count
+     - one 64-entry ring returned a few entries at a time with random TX
+       backpressure, quiet periods and bursts after a stall: an entry
+       between every two write-backs that are not shutdowns, at most 8
+       entries between them, and the last write-back and RING_PROD report
+       the final producer index when quiet
 
 Every ring test also checks: entries at RING_BASE + 64i in producer order,
 16 DW with every byte enabled and no translated write while ATS is off,
@@ -462,16 +474,16 @@ pause before the rerun that fails with words in the pools. We read "reported
 once" as once per failed test run, so each of the three failures must give
 its own record and message.
 
-Planned
-=======
+Not covered yet
+===============
 
-These cases wait for the DMA ring engine, the translation cache and MSI-X.
-
-- A completion for a page handed over in the cycle after an invalidation's
-  clear, and a final lookup in the cycle of the clear or held behind a full
-  output queue: no write uses the old translation after the invalidate
-  completion (P1, P2). The protocol models document lists these cases with
-  their stimulus.
-- Fairness with 32 VFs at mixed weights, each miss of 3% listed (DR15).
-- An FLR with held reads and DMA in flight while another VF waits on the
-  same refill.
+- A final lookup aimed at the exact cycle of a clear (P2) from the top-level
+  ports. The cache bench covers it cycle by cycle (atc_p2).
+- An FLR that catches ring entries staged or numbered in the engine. The
+  recovery tests saw no entry in flight at any FLR, so rec_flr_refill covers
+  the held reads and the other VF's refill but not a ring write dropped by
+  the FLR.
+- One random test that runs every traffic class at once (held reads, rings
+  with ATS on and off, translation faults, invalidations, register traffic,
+  malformed requests, FLRs, health faults, recovers and zeroizes).
+- Line and branch coverage, and the cover points of this plan.
