@@ -875,3 +875,303 @@ task automatic test_ring_stress();
   quiesce(40000);
   for (int f = 1; f <= 8; f++) ring_counters(f);
 endtask
+
+// WRITE-BACK WATCH
+// Follows one VF through the host log and judges each write-back against
+// the entries that arrived before it
+int watch_next[CM_NFUNC];  // next host log item to look at
+longint watch_arrived[CM_NFUNC];  // entries since the enable
+longint watch_reported[CM_NFUNC];  // entries the last write-back reported
+int watch_between[CM_NFUNC];  // entries since the last write-back
+longint watch_wbs[CM_NFUNC];  // write-backs since reset
+longint watch_thresh_msgs[CM_NFUNC];  // vector 0 messages since reset
+int watch_most_between[CM_NFUNC];
+bit watch_strict[CM_NFUNC];  // count rules apply, nothing dropped
+
+function automatic void watch_restart(int f);
+  watch_next[f] = host.log.size();
+  watch_arrived[f] = 0;
+  watch_reported[f] = 0;
+  watch_between[f] = 0;
+endfunction
+
+function automatic void watch_write_back(int f, cm_host_write w);
+  int slots = 1 << ring[f].k;
+  bit [31:0] index = w.payload.size() > 0 ? w.payload[0] : 32'hFFFF_FFFF;
+  bit [31:0] status = w.payload.size() > 1 ? w.payload[1] : 0;
+  bit shutdown = !status[0] && status[3:1] != 0;
+  longint count;
+  string where = $sformatf("%s: VF %0d write-back %0d", test_name, f, watch_wbs[f]);
+  watch_wbs[f]++;
+
+  // Producer index between the last report and the entries received
+  count = watch_reported[f] + ((longint'(index) - watch_reported[f]) % slots + slots) % slots;
+  check(index < slots && count <= watch_arrived[f], $sformatf(
+        "%s reports producer %0d, %0d entries received, %0d reported before",
+        where,
+        index,
+        watch_arrived[f],
+        watch_reported[f]
+        ));
+  if (!shutdown)
+    check(count > watch_reported[f], $sformatf(
+          "%s reports producer %0d, no entry beyond the last report", where, index));
+
+  if (watch_strict[f]) begin
+    check(watch_between[f] > 0 || shutdown, $sformatf(
+          "%s arrived with no entry since the write-back before it", where));
+    check(watch_between[f] <= CM_WB_ENTRIES, $sformatf(
+          "%s follows %0d entries", where, watch_between[f]));
+    check(count - watch_reported[f] <= CM_WB_ENTRIES, $sformatf(
+          "%s reports %0d new entries", where, count - watch_reported[f]));
+  end
+  if (watch_between[f] > watch_most_between[f]) watch_most_between[f] = watch_between[f];
+  if (index < slots && count <= watch_arrived[f]) watch_reported[f] = count;
+  watch_between[f] = 0;
+endfunction
+
+task automatic watch_ring(int f);
+  forever begin
+    @(posedge clk);
+    while (watch_next[f] < host.log.size()) begin
+      cm_host_write w = host.log[watch_next[f]];
+      watch_next[f]++;
+      if (w.func != f) continue;
+      case (w.kind)
+        HOST_ENTRY: begin
+          watch_arrived[f]++;
+          watch_between[f]++;
+        end
+        HOST_WRITE_BACK: watch_write_back(f, w);
+        HOST_MESSAGE: if (w.index == CM_VEC_THRESH) watch_thresh_msgs[f]++;
+        default: ;
+      endcase
+    end
+  end
+endtask
+
+task automatic start_watch(int f);
+  watch_restart(f);
+  fork
+    automatic int g = f;
+    watch_ring(g);
+  join_none
+endtask
+
+// Returns reported entries, never so many that the ring can pass budget
+bit driver_paused;
+
+task automatic capped_driver(int f, longint budget, longint stop_cycle);
+  while (vif.cycle < stop_cycle && ring[f].running) begin
+    longint target;
+    repeat ($urandom_range(300, 20)) @(posedge clk);
+    if (driver_paused || !ring[f].running) continue;
+    target = host.ring[f].reported;
+    if (target > budget - (1 << ring[f].k) + 1) target = budget - (1 << ring[f].k) + 1;
+    if (target > ring[f].returned) ring[f].doorbell(target);
+  end
+endtask
+
+// An entry held on the TX port has been taken, so its write-back waits behind it
+function automatic bit entry_on_port(int f);
+  bit [15:0] rid = vif.tx_data[63:48];
+  bit [63:0] addr = {32'd0, vif.tx_data[95:66], 2'b00};
+  bit [63:0] limit = ring[f].base + (64'd64 << ring[f].k);
+  if (!vif.tx_valid || !vif.tx_sop || rid != ref_model.rid_of(f)) return 0;
+  if (vif.tx_data[29]) addr = {vif.tx_data[95:64], vif.tx_data[127:98], 2'b00};
+  return addr >= ring[f].base && addr < limit;
+endfunction
+
+// RING_WB_DROP
+// Bus mastering dropped while TX is stalled behind a ring entry, first with
+// no threshold and then with one the ring never reaches
+task automatic test_ring_wb_drop();
+  int vfs[2] = '{4, 6};
+  int thresholds[2] = '{0, 1000};
+  longint budgets[2] = '{64'd1 << 40, 900};
+  int held_entries = 0;
+  int stalls = 0;
+  bit [31:0] value;
+  boot(16'h0400);
+  ring_credits();
+  wait_healthy(4'hF, 20000);
+  foreach (vfs[i]) begin
+    vif.msix_en[vfs[i]] = 1'b1;
+    ring[vfs[i]].program_msix();
+  end
+
+  for (int phase = 0; phase < 2; phase++) begin
+    longint stop = vif.cycle + 90000;
+    foreach (vfs[i]) begin
+      int f = vfs[i];
+      ring[f].setup(7, thresholds[phase]);
+      if (phase == 0) start_watch(f);
+      else watch_restart(f);
+      ring[f].enable();
+      fork
+        automatic int g = f;
+        automatic longint budget = budgets[phase];
+        capped_driver(g, budget, stop);
+      join_none
+    end
+
+    // Stall until an entry of the chosen VF is held on the port, then drop
+    // bus mastering while its write-back waits behind it
+    while (vif.cycle < stop - 15000) begin
+      int f = vfs[$urandom_range(1)];
+      int ready_pct = ctrl.tx_ready_pct;
+      int hold;
+      longint start;
+      repeat ($urandom_range(1500, 300)) @(posedge clk);
+
+      // Doorbells wait too, because a non-posted one needs a completion
+      driver_paused = 1;
+      ctrl.tx_ready_pct = 0;
+      repeat (2) @(posedge clk);
+      start = vif.cycle;
+      while (!vif.tx_valid && vif.cycle < start + 3000) @(posedge clk);
+      stalls++;
+      if (entry_on_port(f)) begin
+        held_entries++;
+
+        // A long stall fills the posted queue, so that the write-back stays
+        // in the engine where bus mastering off must drop it
+        hold = $urandom_range(1) ? $urandom_range(300, 20) : $urandom_range(8000, 2000);
+        repeat (hold) @(posedge clk);
+        vif.bus_master_en[f] = 1'b0;
+        repeat ($urandom_range(400, 50)) @(posedge clk);
+        vif.bus_master_en[f] = 1'b1;
+        repeat ($urandom_range(100)) @(posedge clk);
+      end
+      ctrl.tx_ready_pct = ready_pct;
+      driver_paused = 0;
+    end
+    while (vif.cycle < stop) @(posedge clk);
+
+    // Counters with both rings stopped, so that no write-back races the reads
+    foreach (vfs[i]) ring[vfs[i]].disable_ring();
+    repeat (host.grace + 100) @(posedge clk);
+
+    foreach (vfs[i]) begin
+      int f = vfs[i];
+      $display("%s: phase %0d VF %0d: %0d entries, %0d write-backs, at most %0d entries between",
+               test_name, phase, f, watch_arrived[f], watch_wbs[f], watch_most_between[f]);
+      if (phase > 0)
+        check(watch_arrived[f] < thresholds[phase], $sformatf(
+              "%s: VF %0d wrote %0d entries, threshold %0d",
+              test_name,
+              f,
+              watch_arrived[f],
+              thresholds[phase]
+              ));
+      check(watch_thresh_msgs[f] == 0 && host.msix[f].messages[0] == 0, $sformatf(
+            "%s: VF %0d received %0d vector 0 messages in phase %0d",
+            test_name,
+            f,
+            host.msix[f].messages[0],
+            phase
+            ));
+      read_reg(f, CM_RING_MSGS, value);
+      check(value == 0, $sformatf("%s: VF %0d RING_MSGS %0d", test_name, f, value));
+      read_reg(f, CM_RING_WBS, value);
+      check(value == watch_wbs[f], $sformatf(
+            "%s: VF %0d RING_WBS %0d, %0d write-backs arrived", test_name, f, value, watch_wbs[f]));
+    end
+  end
+
+  // A stall with nothing of the VF on the port proves nothing about the drop
+  $display("%s: %0d stalls, %0d with an entry held on the port", test_name, stalls, held_entries);
+  check(held_entries >= 10, $sformatf(
+        "%s: only %0d of %0d stalls held an entry on the port", test_name, held_entries, stalls));
+  quiesce(20000);
+  foreach (vfs[i]) ring_counters(vfs[i]);
+endtask
+
+// RING_WB_COUNT
+// A driver that returns a few entries at a time and sometimes pauses, with
+// random TX backpressure, so the ring alternates between full and ready
+task automatic test_ring_wb_count();
+  int f = 5;
+  int quiet_periods = 0;
+  int ready_pct;
+  bit tx_held = 0;
+  longint stop;
+  bit [31:0] value;
+  boot(16'h0500);
+  ring_credits();
+  vif.msix_en[f] = 1'b1;
+  wait_healthy(4'hF, 20000);
+  ring[f].program_msix();
+  ring[f].setup(6, 5);
+  watch_strict[f] = 1;
+  start_watch(f);
+  ring[f].enable();
+  stop = vif.cycle + 220000;
+
+  fork
+    while (vif.cycle < stop) begin
+      repeat ($urandom_range(4000, 500)) @(posedge clk);
+      if (!tx_held) ctrl.tx_ready_pct = $urandom_range(100, 15);
+    end
+  join_none
+
+  while (vif.cycle < stop) begin
+    longint reported;
+    repeat ($urandom_range(600, 20)) @(posedge clk);
+
+    // Quiet period, then a burst
+    // The ring fills and its last write-back must report every entry
+    if ($urandom_range(9) == 0) begin
+      longint seen = host.log.size();
+      longint last_change = vif.cycle;
+      while (vif.cycle < last_change + 3000) begin
+        @(posedge clk);
+        if (host.log.size() != seen) begin
+          seen = host.log.size();
+          last_change = vif.cycle;
+        end
+      end
+      quiet_periods++;
+      check(watch_reported[f] == watch_arrived[f], $sformatf(
+            "%s: quiet with %0d entries received, the last write-back reports %0d",
+            test_name,
+            watch_arrived[f],
+            watch_reported[f]
+            ));
+      read_reg(f, CM_RING_PROD, value);
+      check(value == watch_reported[f] % (1 << ring[f].k), $sformatf(
+            "%s: RING_PROD %0d when quiet, the last write-back reports %0d",
+            test_name,
+            value,
+            watch_reported[f] % (1 << ring[f].k)
+            ));
+
+      // A full ring takes no refill, so the entries are returned with TX
+      // stalled and the pool fills while the engine waits for the port. The
+      // run of ready entries that follows gets a write-back every 8.
+      ready_pct = ctrl.tx_ready_pct;
+      tx_held = 1;
+      ctrl.tx_ready_pct = 0;
+      if (host.ring[f].reported > ring[f].returned) ring[f].doorbell(host.ring[f].reported);
+      repeat ($urandom_range(16000, 8000)) @(posedge clk);
+      ctrl.tx_ready_pct = ready_pct;
+      tx_held = 0;
+      continue;
+    end
+
+    reported = host.ring[f].reported;
+    if (reported > ring[f].returned)
+      ring[f].doorbell(ring[f].returned + $urandom_range(
+                       reported - ring[f].returned > 12 ? 12 : reported - ring[f].returned, 1));
+  end
+
+  $display("%s: %0d entries, %0d write-backs, %0d quiet periods, at most %0d entries between",
+           test_name, watch_arrived[f], watch_wbs[f], quiet_periods, watch_most_between[f]);
+  check(quiet_periods >= 3, $sformatf("%s: only %0d quiet periods", test_name, quiet_periods));
+  check(watch_most_between[f] == CM_WB_ENTRIES, $sformatf(
+        "%s: no run of %0d entries between write-backs", test_name, CM_WB_ENTRIES));
+  check(watch_wbs[f] >= 100, $sformatf("%s: only %0d write-backs", test_name, watch_wbs[f]));
+  ring[f].running = 0;
+  quiesce(20000);
+  ring_counters(f);
+endtask

@@ -294,6 +294,8 @@ module tb_top;
       "ring_min_cap": test_ring_min_cap();
       "ring_zeroize": test_ring_zeroize();
       "ring_stress": test_ring_stress();
+      "ring_wb_drop": test_ring_wb_drop();
+      "ring_wb_count": test_ring_wb_count();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -112,3 +112,17 @@ ring_stress.seed := 49
 ring_stress.random_init := cm_top
 ring_stress.args := +TEST=ring_stress +MAX_CYCLES=300000
 ring_stress.post := $(RING_CHECK) --min-blocks 300
+
+TESTS += ring_wb_drop
+ring_wb_drop.files := $(RING_FILES)
+ring_wb_drop.top := tb_top
+ring_wb_drop.seed := 50
+ring_wb_drop.args := +TEST=ring_wb_drop +MAX_CYCLES=300000
+ring_wb_drop.post := $(RING_CHECK) --min-blocks 100
+
+TESTS += ring_wb_count
+ring_wb_count.files := $(RING_FILES)
+ring_wb_count.top := tb_top
+ring_wb_count.seed := 51
+ring_wb_count.args := +TEST=ring_wb_count +MAX_CYCLES=340000
+ring_wb_count.post := $(RING_CHECK) --min-blocks 100
