@@ -197,6 +197,15 @@ sent during the FLR must get UR, and the first register access after
        refills after the sources resume, with the ring VF reset at a later
        offset each round: a read of the other VF waiting at ``flr_req`` with
        600 cycles or more to its deadline is served with words
+   * - rec_flr_wb
+     - six FLRs of a ring VF started once the posted credits are spent,
+       with its entries or its write-back waiting, and the credits returned
+       1,000 to 2,900 cycles after ``flr_req`` while four other rings run:
+       the checks above, every write-back consistent with the entries that
+       arrived before it, every entry and write-back counted by RING_ENTRIES
+       and RING_WBS before ``flr_req`` arriving before ``flr_done``, at least
+       one round with a write-back queued at ``flr_req``, and the other
+       rings writing on
    * - rec_flr_share
      - 32 VFs saturating at weights 1 to 8, even VFs ring-fed and odd VFs
        reading, FLR of VF 6 after 60,000 cycles; compared with the same seed

@@ -690,3 +690,204 @@ task automatic test_zeroize_rings();
   stop_all();
   quiesce(40000);
 endtask
+
+// REC_FLR_WB
+// Enough posted credit left for a 1-DW message
+function automatic bit posted_can_start();
+  return ctrl.fits(CRED_PH, 1) && ctrl.fits(CRED_PD, 1);
+endfunction
+
+task automatic wait_posted_spent(int timeout, string what);
+  longint start = vif.cycle;
+  while (posted_can_start() && vif.cycle < start + timeout) @(posedge clk);
+  check(!posted_can_start(), $sformatf(
+        "%s: posted credits not used up %0d cycles after they were held", what, timeout));
+endtask
+
+// Walks the VF's posted writes since its ring was enabled. A write-back may
+// lag entries that were taken after it was built, but never reports an entry
+// that has not arrived, and never goes backwards.
+task automatic check_write_backs(int f, int k, longint enabled_at, string what, output int wbs);
+  longint entries = 0;
+  longint reported = 0;
+  int slots = 1 << k;
+  wbs = 0;
+  foreach (host.log[i]) begin
+    cm_host_write w = host.log[i];
+    if (w.func != f || w.cycle < enabled_at) continue;
+    if (w.kind == HOST_ENTRY) entries++;
+    if (w.kind != HOST_WRITE_BACK) continue;
+    wbs++;
+    if (w.payload.size() != 2) begin
+      check(0, $sformatf("%s: write-back at cycle %0d has %0d DW", what, w.cycle, w.payload.size()
+            ));
+      continue;
+    end
+    begin
+      longint step = ((longint'(w.payload[0]) - reported) % slots + slots) % slots;
+      check(w.payload[0] < slots && reported + step <= entries && step <= CM_WB_ENTRIES, $sformatf(
+            "%s: write-back at cycle %0d reports producer %0d after %0d entries (%0d reported before)",
+            what,
+            w.cycle,
+            w.payload[0],
+            entries,
+            reported
+            ));
+      check(w.payload[1] == 32'h1, $sformatf(
+            "%s: write-back at cycle %0d carries status %h, the ring was running",
+            what,
+            w.cycle,
+            w.payload[1]
+            ));
+      reported += step;
+    end
+  end
+endtask
+
+task automatic count_posted(int f, longint start, longint stop, output int entries, output int wbs);
+  entries = 0;
+  wbs = 0;
+  foreach (host.log[i]) begin
+    cm_host_write w = host.log[i];
+    if (w.func != f || w.cycle < start || w.cycle >= stop) continue;
+    if (w.kind == HOST_ENTRY) entries++;
+    if (w.kind == HOST_WRITE_BACK) wbs++;
+  end
+endtask
+
+task automatic test_flr_wb();
+  int f = 4;
+  int k = 8;
+  int others[] = '{2, 3, 6, 7};
+  int holds[] = '{1000, 2900, 1600, 2400, 2000, 1300};
+  int queued_wbs = 0;
+  longint counted_from = 0;
+  boot(16'h0800);
+  random_credits();
+  for (int g = 1; g <= 8; g++) vif.msix_en[g] = 1'b1;
+  wait_healthy(SRC_ALL, 20000);
+
+  // The reset VF gets most of the entropy, so its ring has entries ready
+  // when the posted queue starts to fill
+  foreach (others[i]) set_weight(others[i], 1);
+  foreach (others[i]) start_ring(others[i], 7, 2);
+
+  foreach (holds[round]) begin
+    longint earlier[CM_NFUNC];
+    longint enabled_at;
+    longint held_at;
+    longint released_at;
+    longint latency;
+    int early_entries;
+    int early_wbs;
+    int late_entries;
+    int late_wbs;
+    int wbs;
+    int taken_entries;
+    int taken_wbs;
+    int seen_entries;
+    int seen_wbs;
+    int before_entries;
+    int before_wbs;
+    longint counts_back_at = -1;
+    cm_req counts[2];
+    bit wb_point = round % 2;
+    string what = $sformatf(
+        "flr_wb round %0d (%s offered, hold %0d)",
+        round,
+        wb_point ? "write-back" : "entries",
+        holds[round]
+    );
+
+    // RING RUNS, THEN POSTED CREDITS STOP
+    set_sources(SRC_ALL, 100);
+    enabled_at = vif.cycle;
+    start_ring(f, k, 3);
+    wait_entries(f, 10 + round, 60000, what);
+    hold_posted(vif.cycle + 80000);
+    wait_posted_spent(40000, what);
+    held_at = vif.cycle;
+
+    // Draining the pool by window reads leaves the ring with no ready entry,
+    // so its write-back is enqueued behind the entries already taken
+    if (wb_point) begin
+      set_sources(SRC_ALL, 0);
+      repeat (200) @(posedge clk);
+      drain_by_reads(f);
+      repeat (100) @(posedge clk);
+    end else repeat (400 + 100 * round) @(posedge clk);
+    for (int g = 1; g <= 8; g++) earlier[g] = host.ring[g].entries;
+
+    // The counters say what the TX arbiter had taken of the ring before the
+    // FLR. Their completions wait behind the held posted TLPs.
+    guest[f].reg_read(CM_RING_ENTRIES, 1, counts[0]);
+    guest[f].reg_read(CM_RING_WBS, 1, counts[1]);
+    fork
+      take_over(counts[0]);
+      take_over(counts[1]);
+    join
+    fork
+      begin
+        while (!counts[1].done) @(posedge clk);
+        counts_back_at = vif.cycle;
+      end
+    join_none
+    repeat (20) @(posedge clk);
+
+    // FLR WITH THE CREDITS HELD
+    ring[f].running = 0;
+    fork
+      flr(f, latency);
+      begin
+        repeat (holds[round]) @(posedge clk);
+        released_at = vif.cycle;
+        release_posted();
+      end
+    join
+    count_posted(f, flr_start_at[f], flr_done_at[f], early_entries, early_wbs);
+    count_posted(f, counted_from, flr_done_at[f], taken_entries, taken_wbs);
+    foreach (counts[i]) wait_done(counts[i], 8000);
+    count_posted(f, counted_from, counts[0].arrival, seen_entries, seen_wbs);
+    check(counts[0].done && counts[0].first_dw >= seen_entries, $sformatf(
+          "%s: RING_ENTRIES read %0d with %0d entries already arrived",
+          what,
+          counts[0].first_dw,
+          seen_entries
+          ));
+    check(counts[0].first_dw <= taken_entries, $sformatf(
+          "%s: RING_ENTRIES read %0d before flr_req, %0d entries arrived before flr_done",
+          what,
+          counts[0].first_dw,
+          taken_entries
+          ));
+    check(counts[1].first_dw <= taken_wbs, $sformatf(
+          "%s: RING_WBS read %0d before flr_req, %0d write-backs arrived before flr_done",
+          what,
+          counts[1].first_dw,
+          taken_wbs
+          ));
+    count_posted(f, counted_from, flr_start_at[f], before_entries, before_wbs);
+    queued_wbs += counts[1].first_dw > before_wbs;
+    counted_from = flr_done_at[f];
+    set_sources(SRC_ALL, 100);
+    repeat (host.grace) @(posedge clk);
+    count_posted(f, flr_done_at[f], vif.cycle, late_entries, late_wbs);
+    no_posted_since(f, f, flr_done_at[f], what);
+    check_write_backs(f, k, enabled_at, what, wbs);
+    first_level_after(f, what);
+    foreach (others[i]) wait_entries(others[i], earlier[others[i]] + 2, 60000, what);
+    $display(
+        "%s: credits held %0d cycles before flr_req, flr_done after %0d, credits back after %0d, %0d entries and %0d write-backs of VF %0d before flr_done, %0d after, %0d write-backs in the round",
+        what, flr_start_at[f] - held_at, latency, released_at - flr_start_at[f], early_entries,
+        early_wbs, f, late_entries + late_wbs, wbs);
+    $display(
+        "%s: RING_ENTRIES %0d and RING_WBS %0d before flr_req, %0d and %0d arrived before it, %0d and %0d before flr_done, counter reads back %0d cycles after flr_done",
+        what, counts[0].first_dw, counts[1].first_dw, before_entries, before_wbs, taken_entries,
+        taken_wbs, counts_back_at - flr_done_at[f]);
+  end
+  check(queued_wbs > 0, "flr_wb: no round started the FLR with a write-back queued");
+  start_ring(f, k, 3);
+  wait_entries(f, 8, 60000, "flr_wb after the last FLR");
+  stop_all();
+  quiesce(40000);
+endtask

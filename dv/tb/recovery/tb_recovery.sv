@@ -508,6 +508,7 @@ module tb_top;
       "reset_traffic": test_reset_traffic();
       "recover_rings": test_recover_rings();
       "zeroize_rings": test_zeroize_rings();
+      "flr_wb": test_flr_wb();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -78,3 +78,10 @@ rec_zeroize_rings.seed := 58
 rec_zeroize_rings.random_init := cm_top
 rec_zeroize_rings.args := +TEST=zeroize_rings +MAX_CYCLES=600000
 rec_zeroize_rings.post := $(REC_CHECK) --min-blocks 100
+
+TESTS += rec_flr_wb
+rec_flr_wb.files := $(REC_FILES)
+rec_flr_wb.top := tb_top
+rec_flr_wb.seed := 59
+rec_flr_wb.args := +TEST=flr_wb +MAX_CYCLES=800000
+rec_flr_wb.post := $(REC_CHECK) --min-blocks 40
