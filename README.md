@@ -3,18 +3,22 @@
 Chamomile-EP is an SR-IOV entropy endpoint that sits behind the 128-bit
 transaction layer of a PCIe Gen4 x4 controller. It serves one PF and 32 VFs,
 conditions four raw noise sources with SHA-256 and hands the digests to
-per-function pools, from which guests read entropy with held MMIO reads. It
-is Verilog-2005 for ASAP7 at 480 MHz on one clock.
+per-function pools. Guests take entropy with held MMIO reads or from DMA
+rings in I/O virtual space, translated through ATS. It is Verilog-2005 for
+ASAP7 at 480 MHz on one clock.
 
 ```
- src_bit/valid[3:0] --> cm_sfe --> cm_cnd --> cm_pool <--> cm_hrt ----> cm_txa --> TX
-                        health     SHA-256    33 SECDED    held          headers,
-                        tests,     2 contexts pools, DRR   reads         credits,
-                        windows                refill                    ordering
-                                                 ^            ^            ^
- RX --> cm_rxd ------- register bus ------------+------------+------------+
-          |  \---- entropy-window reads ------------------> cm_hrt
-          +--> cm_ctl: requester IDs, FLR, error reports --> err port, flr_done
+ src_bit/valid[3:0] -> cm_sfe -> cm_cnd -> cm_pool <-> cm_hrt --------------------> cm_txa -> TX
+                       health    SHA-256   33 SECDED   held reads,                  headers,
+                       tests     2 ctx     pools, DRR  expired lane                 credits,
+                                              ^                                     posted merge,
+                                              +------> cm_dma: 32 rings ---------->  ordering
+                                                         |   ^      \-> cm_msix -->     ^
+                                                         v   |                          |
+ RX -> cm_rxd -- translation cpl, invalidates ------> cm_atc: 64 entries --------------+
+          |  \-- entropy-window reads --> cm_hrt           (requests, inval cpl)
+          +-- register bus to every unit
+          +-- cm_ctl: requester IDs, FLR, error queue -> err port, flr_done
 ```
 
 ## Features
@@ -36,31 +40,45 @@ is Verilog-2005 for ASAP7 at 480 MHz on one clock.
 - Held reads: 32 entries, per-function limits, a deadline of 1,536 cycles,
   and a header with the valid byte count and health status on every
   completion.
-- TX arbiter with credit gating, posted ordering and strict priority for
-  expired held reads.
+- DMA ring engine: one ring per VF of 2^6 to 2^14 entries of 64 bytes,
+  entries of 16 pool words staged whole and written as one MemWr, producer
+  write-backs, threshold and shutdown messages, and ring statistics.
+- Translation cache: 64 entries in flops, up to 8 ATS translation requests
+  with {generation, slot} tags, next-page prefetch, one retry after a
+  fault, and invalidations that are always accepted and drain the writes
+  they cover before their completion.
+- MSI-X: two vectors per function with table, PBA, masks and pending bits.
+- TX arbiter with credit gating, a posted merge of ring writes, messages
+  and invalidate completions, register reads that never pass the posted
+  writes they report, and a lane of their own for expired held reads.
+- TLP prefixes answered as unsupported requests, with one completion per
+  non-posted request.
 
-The DMA ring engine, translation cache and MSI-X are not built yet. The
-known-issues document lists what that leaves out, with every other open
-item.
+The known-issues document lists what is still open, with every missed or
+unmeasured target.
 
 ## Results
 
 Figures from the make targets named beside them, on this design as it
-stands. The DMA ring engine is not built, so every function is read-fed.
+stands.
 
 | figure | value | make target |
 |---|---|---|
-| tests | 66 passed, 0 failed, 1 known failure (listed in the known-issues document) | `make test` |
-| delivered blocks matching SHA-256 of a logged window | 20 of 20 (PF and VF 1, one source) | `make test-top_first_proof` |
+| tests | 131 passed, 0 failed, 0 known failures | `make test` |
+| delivered blocks matching SHA-256 of a logged window | every block of every test; 20 of 20 in the first proof (PF and VF 1, one source) | `make test-top_first_proof` |
 | output rate, four healthy sources, 33 functions reading | 0.973 bits per cycle over 200,000 cycles (target 0.95) | `make test-top_throughput` |
-| fairness, 32 VFs at weights 1 to 8 | within 1.84% for every share above 33 blocks; 9 smaller shares miss 3% at block granularity | `make test-top_fairness` |
-| idle VF's share released | 756 cycles (target 2,000) | `make test-top_idle_release` |
-| held read, arrival to first completion beat, 32 reads expiring together | 1,780 cycles at the edge of the credit condition (bound 2,000) | `make test-top_read_bound_edge` |
-| FLR of a VF, all sources failed | 518 cycles (bound 4,000) | `make test-named_flr` |
-| conditioner capacity, four saturated sources | 200 cycles per window (need 256) | `make test-cnd_rate` |
-| whole block at the slow corner, 480 MHz | met, worst slack +42 ps (+6 ps in the layout estimate), 50,338 um^2 of cells | `make synth-unit UNIT=cm_top` |
-| conditioner alone at the slow corner, 480 MHz | met, worst slack +205 ps from its block input, +18 ps on the round-constant path in the layout estimate | `make synth-unit UNIT=cm_cnd` |
-| mutants | 21 killed and 1 waived, of 22 | `make mutants` |
+| output rate, every VF ring-fed, ATS off | 0.973 bits per cycle | `make test-ring_throughput` |
+| output rate, every VF ring-fed, ATS on, translation latency 2,000 cycles | 0.973 bits per cycle, 32 translation requests and 32 misses | `make test-ats_throughput` |
+| fairness, 32 VFs at weights 1 to 8, read-fed | within 1.84% for every share above 33 blocks; smaller shares miss 3% at block granularity | `make test-top_fairness` |
+| idle VF's share released | 755 cycles (target 2,000) | `make test-top_idle_release` |
+| held read, arrival to first completion beat, 32 reads expiring together | 1,666 cycles (bound 2,000); 1,763 at the edge of the credit condition | `make test-top_read_bound`, `make test-top_read_bound_edge` |
+| health failure to quarantine, seen through SRC_QUARS | 19 cycles at most (limit 64); no byte of a quarantined window delivered | `make test-hl_quarantine` |
+| all sources failed | slowest read 1,560 cycles, every header FAILED, rings stop and resume after recover | `make test-hl_all_failed` |
+| FLR of a VF with a ring, held reads and MSI-X | 518 cycles (bound 4,000) | `make test-rec_flr_steps` |
+| FLR of the PF with 12 rings running | 2,058 cycles | `make test-rec_flr_steps_pf` |
+| other VFs' loss over an FLR window | 0 bytes each (limit 10% of share; see the known-issues document on this window) | `make test-rec_flr_share` |
+| whole design at the slow corner, 480 MHz | misses by 6.5 ps on one path; the layout estimate meets it with 39 ps; 321,179 cells, 80,339 um^2 | `make synth` |
+| mutants | see the known-issues document for the rows not yet in CI | `make mutants` |
 | translation protocol models | three models, no error, largest 1.1 million states in 55 s | `make model` |
 
 ## Use
@@ -75,8 +93,9 @@ It runs `make lint` (Verilator `-Wall`, slang and Verible formatting on the
 whole design), `make elab` (the synthesis tool's structural check of the
 whole design), `make mutants` and `make test` (every unit and top-level
 test, with assertions on). A single test runs with `make test-<name>`, and
-`make list-tests` names them. The protocol models run with `make model`,
-outside CI.
+`make list-tests` names them. Outside CI, `make model` runs the protocol
+models, `make synth` synthesizes the whole design, and `make vl-<bench>` and
+`make vl-run-<test>` build and run the benches under Verilator.
 
 The tools behind these targets, and their versions, are described in
 `tools/README.rst`. The interface specification is `doc/interface.rst`, and
