@@ -54,8 +54,9 @@ elab:
 	$(call elab_run,cm_top,$(TOP_F))
 
 # MUTANTS
-# Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
-MUTANT_UNITS := sfe cnd pool hrt rxd ctl txa
+# Units whose mutant rows are all killed, proved equivalent or waived; their
+# rows of dv/mutants/mutants.tsv run in CI.
+MUTANT_UNITS := sfe cnd pool hrt rxd ctl txa atc
 
 mutants:
 	@bash dv/mutants/run.sh $(JOBS) $(MUTANT_UNITS)

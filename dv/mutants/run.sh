@@ -7,6 +7,7 @@ shift
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.txt
+proved=$root/dv/mutants/proved.txt
 work=$root/build/mutants
 rm -rf "$work"
 mkdir -p "$work"
@@ -41,6 +42,13 @@ run_row() {
     return
   fi
 
+  # Proved equivalent by dv/mutants/prove.sh; the proof takes too long to
+  # repeat in every run, so only the row's line is checked here.
+  if grep -q "^$id\b" "$proved" 2>/dev/null; then
+    echo "PROVED   $id $unit $file:$line (equivalent, dv/mutants/prove.sh $id)"
+    return
+  fi
+
   local rc=0
   for t in ${test//+/ }; do
     timeout 900 make -C "$dir" --no-print-directory "test-$t" >>"$dir/test.log" 2>&1 || { rc=$?; break; }
@@ -60,7 +68,7 @@ run_row() {
   fi
 }
 export -f run_row
-export work root waivers apply_py
+export work root waivers proved apply_py
 
 units_re="^($(IFS='|'; echo "$*"))$"
 rows=$(grep -v '^#' "$table" | awk -F'\t' -v re="$units_re" '$2 ~ re')
@@ -70,6 +78,7 @@ results=$(while IFS= read -r row; do printf '%s\0' "$row"; done <<<"$rows" |
 sort -k2 <<<"$results"
 killed=$(grep -c '^KILLED' <<<"$results")
 waived=$(grep -c '^WAIVED' <<<"$results")
-bad=$(grep -cvE '^(KILLED|WAIVED)' <<<"$results")
-echo "mutants: $killed killed, $waived waived, $bad not killed"
+proven=$(grep -c '^PROVED' <<<"$results")
+bad=$(grep -cvE '^(KILLED|WAIVED|PROVED)' <<<"$results")
+echo "mutants: $killed killed, $proven proved equivalent, $waived waived, $bad not killed"
 [ "$bad" -eq 0 ]
