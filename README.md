@@ -78,7 +78,7 @@ stands.
 | FLR of the PF with 12 rings running | 2,058 cycles | `make test-rec_flr_steps_pf` |
 | other VFs' loss over an FLR window | 0 bytes each (limit 10% of share; see the known-issues document on this window) | `make test-rec_flr_share` |
 | whole design at the slow corner, 480 MHz | misses by 6.5 ps on one path; the layout estimate meets it with 39 ps; 321,179 cells, 80,339 um^2 | `make synth` |
-| mutants | see the known-issues document for the rows not yet in CI | `make mutants` |
+| mutants, deliberate one-line faults | of the 25 rows in CI: 22 killed, 1 proved equivalent, 2 waived; of the 5 rows of the ring engine and MSI-X, 2 killed and 3 surviving, so those units are not in CI yet | `make mutants` |
 | translation protocol models | three models, no error, largest 1.1 million states in 55 s | `make model` |
 
 ## Use
