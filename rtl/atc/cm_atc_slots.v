@@ -120,13 +120,29 @@ module cm_atc_slots (
   // FUNCTIONS ALLOWED TO ASK
   // Registered here for timing. A request picked in the cycle ATS enable or
   // bus mastering falls has already been marked stale by the fall.
+  wire    [ NF-1:0] may_ask = ats_en & bus_master_en & ~flr_busy;
   reg     [ NF-1:0] may_ask_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       may_ask_q <= {NF{1'b0}};
     end else begin
-      may_ask_q <= ats_en & bus_master_en & ~flr_busy;
+      may_ask_q <= may_ask;
+    end
+  end
+
+  // To keep the function decode off the allocation path, each slot and held
+  // miss carries the may_ask_q bit of its function in a flop (func_ok_q,
+  // held_ask_q). A slot or place written in this cycle loads the bit of its
+  // new function.
+  reg [NS-1:0] func_ok_q;
+  reg [NW-1:0] held_ask_q;
+  reg [NS-1:0] slot_ask;
+  reg [NW-1:0] held_ask;
+
+  always @(*) begin
+    for (s = 0; s < NS; s = s + 1) begin
+      slot_ask[s] = may_ask[func_q[s]];
     end
   end
 
@@ -135,7 +151,6 @@ module cm_atc_slots (
   reg [NS-1:0] wait_vec;
   reg [NS-1:0] send_vec;
   reg [NS-1:0] quar_vec;
-  reg [NS-1:0] func_ok;
   reg [NS-1:0] overlap;
   reg [NS-1:0] same_page;
   reg [NS-1:0] send_ok;
@@ -146,12 +161,11 @@ module cm_atc_slots (
       wait_vec[s] = st_q[s] == ST_WAIT;
       send_vec[s] = st_q[s] == ST_SEND;
       quar_vec[s] = st_q[s] == ST_QUAR;
-      func_ok[s] = may_ask_q[func_q[s]];
       overlap[s] = func_clr[func_q[s]] || (clr_valid && (func_q[s] == clr_func)
           && (((page_q[s] ^ clr_page) & ~clr_mask) == {PW{1'b0}}));
       same_page[s] = (((send_vec[s] || wait_vec[s]) && !stale_q[s]) || (quar_vec[s] && owe_q[s]))
           && (func_q[s] == miss_func) && (page_q[s] == miss_page);
-      send_ok[s] = send_vec[s] && !stale_q[s] && func_ok[s];
+      send_ok[s] = send_vec[s] && !stale_q[s] && func_ok_q[s];
     end
   end
 
@@ -228,7 +242,8 @@ module cm_atc_slots (
   always @(*) begin
     for (w = 0; w < NW; w = w + 1) begin
       same_held[w] = held_valid_q[w] && (held_func_q[w] == miss_func) && (held_page_q[w] == miss_page);
-      held_ok[w] = held_valid_q[w] && may_ask_q[held_func_q[w]];
+      held_ok[w] = held_valid_q[w] && held_ask_q[w];
+      held_ask[w] = may_ask[held_func_q[w]];
     end
   end
 
@@ -250,7 +265,7 @@ module cm_atc_slots (
   // waits a cycle, whether or not the tag matches, to keep the tag compare
   // off this path.
   wire [NS-1:0] free_first = free_vec & ~(free_vec - 1'b1);
-  wire [NS-1:0] owe_cand = quar_vec & owe_q & ~due_q & ~cpl_vec & func_ok;
+  wire [NS-1:0] owe_cand = quar_vec & owe_q & ~due_q & ~cpl_vec & func_ok_q;
   wire [NS-1:0] owe_first = owe_cand & ~(owe_cand - 1'b1);
   wire [NW-1:0] held_first = held_ok & ~(held_ok - 1'b1);
   wire alloc_any = (|free_vec) && ((|owe_cand) || (|held_ok));
@@ -258,6 +273,7 @@ module cm_atc_slots (
   wire [NS-1:0] alloc_vec = alloc_any ? free_first : {NS{1'b0}};
   wire [NS-1:0] owe_taken = alloc_owe ? owe_first : {NS{1'b0}};
   wire [NW-1:0] held_taken = (alloc_any && !alloc_owe) ? held_first : {NW{1'b0}};
+  wire alloc_ask = (|(owe_taken & slot_ask)) || (|(held_taken & held_ask));
 
   reg [5:0] alloc_func;
   reg [PW-1:0] alloc_page;
@@ -290,6 +306,7 @@ module cm_atc_slots (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_valid_q <= {NW{1'b0}};
+      held_ask_q   <= {NW{1'b0}};
       held_cur_q   <= {NW{1'b0}};
       held_next_q  <= {NW{1'b0}};
       for (w = 0; w < NW; w = w + 1) begin
@@ -297,6 +314,8 @@ module cm_atc_slots (
       end
     end else begin
       for (w = 0; w < NW; w = w + 1) begin
+        held_ask_q[w] <= push_vec[w] ? may_ask[miss_func] : held_ask[w];
+
         // misses of functions that lost ATS, bus mastering or went into FLR
         if (!held_ok[w] || held_taken[w]) begin
           held_valid_q[w] <= 1'b0;
@@ -361,6 +380,7 @@ module cm_atc_slots (
         gen_q[s]      <= {GW{1'b0}};
         deadline_q[s] <= {TW{1'b0}};
       end
+      func_ok_q   <= {NS{1'b0}};
       stale_q     <= {NS{1'b0}};
       due_q       <= {NS{1'b0}};
       owe_q       <= {NS{1'b0}};
@@ -368,6 +388,8 @@ module cm_atc_slots (
       want_next_q <= {NS{1'b0}};
     end else begin
       for (s = 0; s < NS; s = s + 1) begin
+        func_ok_q[s] <= alloc_vec[s] ? alloc_ask : slot_ask[s];
+
         // deadlines
         if ((wait_vec[s] || quar_vec[s]) && (now_q == deadline_q[s])) begin
           due_q[s] <= 1'b1;
@@ -398,14 +420,14 @@ module cm_atc_slots (
           due_q[s]   <= 1'b0;
           owe_q[s]   <= 1'b0;
           stale_q[s] <= 1'b0;
-          if (owe_q[s] && func_ok[s]) begin
+          if (owe_q[s] && func_ok_q[s]) begin
             st_q[s]  <= ST_SEND;
             gen_q[s] <= gen_q[s] + 1'b1;
           end else begin
             st_q[s] <= ST_FREE;
           end
         end
-        if (quar_vec[s] && owe_q[s] && !func_ok[s]) begin
+        if (quar_vec[s] && owe_q[s] && !func_ok_q[s]) begin
           owe_q[s] <= 1'b0;
         end
         if (owe_taken[s]) begin

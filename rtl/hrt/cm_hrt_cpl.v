@@ -57,6 +57,7 @@ module cm_hrt_cpl (
   `include "cm_defs.vh"
   `include "cm_tlp.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "cm_cpl.vh"
 
   // FIFO fill counts and flags that cannot fire are left open on purpose.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -267,15 +268,10 @@ module cm_hrt_cpl (
     end
   endgenerate
 
-  wire [CM_DW_W-1:0] rec_hdr;
-
-  assign rec_hdr[CM_EH_BYTES_LO+:8] = {2'b00, count_q, 2'b00};
-  assign rec_hdr[CM_EH_STATE_LO+:8] = sfe_src_state;
-  assign rec_hdr[CM_EH_BUSY] = head_busy;
-  assign rec_hdr[CM_EH_EXPIRED] = head_expired;
-  assign rec_hdr[CM_EH_RESET] = head_reset | blocked_q;
-  assign rec_hdr[CM_EH_CND_OK] = cnd_kat_ok;
-  assign rec_hdr[CM_DW_W-1:CM_EH_CND_OK+1] = {(CM_DW_W - CM_EH_CND_OK - 1) {1'b0}};
+  wire [7:0] rec_bytes = {2'b00, count_q, 2'b00};
+  wire [CM_DW_W-1:0] rec_hdr = cm_cpl_payload_hdr(
+      rec_bytes, sfe_src_state, head_busy, head_expired, head_reset | blocked_q, cnd_kat_ok
+  );
 
   wire [REC_W-1:0] rec_push_data = {
     head_func,
@@ -312,34 +308,22 @@ module cm_hrt_cpl (
 
   localparam DATA_W = CM_DW_W + WORDS * CM_WORD_W;
 
-  wire [          5:0] rec_func = rec[REC_W-1-:6];
-  wire [         15:0] rec_rid = rec[REC_W-7-:16];
-  wire [          9:0] rec_tag = rec[REC_W-23-:10];
-  wire [          2:0] rec_tc = rec[REC_W-33-:3];
-  wire [          2:0] rec_attr = rec[REC_W-36-:3];
-  wire [          6:0] rec_la = rec[REC_W-39-:7];
-  wire [         11:0] rec_bc = rec[REC_W-46-:12];
-  wire [          4:0] rec_len = rec[REC_W-58-:5];
-  wire [   DATA_W-1:0] rec_payload = rec[DATA_W-1:0];  // header in DW 0
-  wire                 rec_busy = rec_payload[CM_EH_BUSY];
-  wire                 rec_expired = rec_payload[CM_EH_EXPIRED];
+  wire [5:0] rec_func = rec[REC_W-1-:6];
+  wire [15:0] rec_rid = rec[REC_W-7-:16];
+  wire [9:0] rec_tag = rec[REC_W-23-:10];
+  wire [2:0] rec_tc = rec[REC_W-33-:3];
+  wire [2:0] rec_attr = rec[REC_W-36-:3];
+  wire [6:0] rec_la = rec[REC_W-39-:7];
+  wire [11:0] rec_bc = rec[REC_W-46-:12];
+  wire [4:0] rec_len = rec[REC_W-58-:5];
+  wire [DATA_W-1:0] rec_payload = rec[DATA_W-1:0];  // header in DW 0
+  wire rec_busy = rec_payload[CM_EH_BUSY];
+  wire rec_expired = rec_payload[CM_EH_EXPIRED];
 
   // DESCRIPTOR
-  reg  [CM_BEAT_W-1:0] desc;
-
-  always @(*) begin
-    desc = {CM_BEAT_W{1'b0}};
-    desc[CM_CD_FUNC_LO+:6] = rec_func;
-    desc[CM_CD_RID_LO+:16] = rec_rid;
-    desc[CM_CD_TAG_LO+:10] = rec_tag;
-    desc[CM_CD_TC_LO+:3] = rec_tc;
-    desc[CM_CD_ATTR_LO+:3] = rec_attr;
-    desc[CM_CD_STATUS_LO+:3] = CM_CPL_SC;
-    desc[CM_CD_LA_LO+:7] = rec_la;
-    desc[CM_CD_BC_LO+:12] = rec_bc;
-    desc[CM_CD_LEN_LO+:5] = rec_len;
-    desc[CM_CD_EXPIRED] = rec_expired;
-  end
+  wire [CM_BEAT_W-1:0] desc = cm_cpl_desc(
+      rec_func, rec_rid, rec_tag, rec_tc, rec_attr, rec_la, rec_bc, rec_len, rec_expired
+  );
 
   // OUTPUT BEATS
   reg [2:0] beat_q;  // 0 descriptor, then payload beats

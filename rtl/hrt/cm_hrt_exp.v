@@ -31,6 +31,7 @@ module cm_hrt_exp (
   `include "cm_defs.vh"
   `include "cm_tlp.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "cm_cpl.vh"
 
   localparam META_W = 56;
   localparam ENTRY_W = CM_FUNC_W + META_W + 1;
@@ -60,61 +61,41 @@ module cm_hrt_exp (
   /* verilator lint_on PINCONNECTEMPTY */
 
   wire [CM_FUNC_W-1:0] head_func = lane_head[ENTRY_W-1-:CM_FUNC_W];
-  wire [         15:0] head_rid = lane_head[56:41];
-  wire [          9:0] head_tag = lane_head[40:31];
-  wire [          2:0] head_tc = lane_head[30:28];
-  wire [          2:0] head_attr = lane_head[27:25];
-  wire [          6:0] head_la = lane_head[24:18];
-  wire [         11:0] head_bc = lane_head[17:6];
-  wire [          4:0] head_len = lane_head[5:1];
-  wire                 head_reset = lane_head[0];
+  wire [15:0] head_rid = lane_head[56:41];
+  wire [9:0] head_tag = lane_head[40:31];
+  wire [2:0] head_tc = lane_head[30:28];
+  wire [2:0] head_attr = lane_head[27:25];
+  wire [6:0] head_la = lane_head[24:18];
+  wire [11:0] head_bc = lane_head[17:6];
+  wire [4:0] head_len = lane_head[5:1];
+  wire head_reset = lane_head[0];
 
-  // DESCRIPTOR
-  reg  [CM_BEAT_W-1:0] desc;
-
-  always @(*) begin
-    desc = {CM_BEAT_W{1'b0}};
-    desc[CM_CD_FUNC_LO+:6] = head_func;
-    desc[CM_CD_RID_LO+:16] = head_rid;
-    desc[CM_CD_TAG_LO+:10] = head_tag;
-    desc[CM_CD_TC_LO+:3] = head_tc;
-    desc[CM_CD_ATTR_LO+:3] = head_attr;
-    desc[CM_CD_STATUS_LO+:3] = CM_CPL_SC;
-    desc[CM_CD_LA_LO+:7] = head_la;
-    desc[CM_CD_BC_LO+:12] = head_bc;
-    desc[CM_CD_LEN_LO+:5] = head_len;
-    desc[CM_CD_EXPIRED] = 1'b1;
-  end
-
-  // PAYLOAD HEADER
-  wire [CM_DW_W-1:0] payload_hdr;
-
-  assign payload_hdr[CM_EH_BYTES_LO+:8] = 8'd0;
-  assign payload_hdr[CM_EH_STATE_LO+:8] = sfe_src_state;
-  assign payload_hdr[CM_EH_BUSY] = 1'b0;
-  assign payload_hdr[CM_EH_EXPIRED] = 1'b1;
-  assign payload_hdr[CM_EH_RESET] = head_reset;
-  assign payload_hdr[CM_EH_CND_OK] = cnd_kat_ok;
-  assign payload_hdr[CM_DW_W-1:CM_EH_CND_OK+1] = {(CM_DW_W - CM_EH_CND_OK - 1) {1'b0}};
+  // DESCRIPTOR AND PAYLOAD HEADER
+  wire [CM_BEAT_W-1:0] desc = cm_cpl_desc(
+      head_func, head_rid, head_tag, head_tc, head_attr, head_la, head_bc, head_len, 1'b1
+  );
+  wire [CM_DW_W-1:0] payload_hdr = cm_cpl_payload_hdr(
+      8'd0, sfe_src_state, 1'b0, 1'b1, head_reset, cnd_kat_ok
+  );
 
   // OUTPUT BEATS
   // Beat 0 is the descriptor and beat 1 carries the payload header. The rest
   // of the payload is zero fill.
-  reg  [          2:0] beat_q;
+  reg [2:0] beat_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the beat count bits of the rounded length are used.
-  wire [          5:0] len_round = {1'b0, head_len} + 6'd3;
+  wire [5:0] len_round = {1'b0, head_len} + 6'd3;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [          2:0] last_beat = len_round[4:2];
+  wire [2:0] last_beat = len_round[4:2];
 
-  reg                  out_valid_q;
-  reg                  out_sop_q;
-  reg                  out_eop_q;
-  reg  [CM_BEAT_W-1:0] out_data_q;
-  reg  [CM_FUNC_W-1:0] out_func_q;
+  reg out_valid_q;
+  reg out_sop_q;
+  reg out_eop_q;
+  reg [CM_BEAT_W-1:0] out_data_q;
+  reg [CM_FUNC_W-1:0] out_func_q;
 
-  wire                 out_load = ~lane_empty & (~out_valid_q | txa_hrt_exp_ready);
-  wire                 load_last = (beat_q == last_beat);
+  wire out_load = ~lane_empty & (~out_valid_q | txa_hrt_exp_ready);
+  wire load_last = (beat_q == last_beat);
 
   assign lane_pop = out_load & load_last;
 
