@@ -60,6 +60,7 @@ class cm_ref_model;
   bit [31:0] pool_cfg[CM_NFUNC];
   bit [31:0] hrt_cfg[CM_NFUNC];
   bit [31:0] hrt_cfg_prev[CM_NFUNC];
+  bit [31:0] atc_timeout;
 
   // TRAFFIC SEEN SINCE RESET
   int held_func[CM_NFUNC];  // window reads of 2 DW or more awaiting completion
@@ -105,6 +106,7 @@ class cm_ref_model;
       ring_fed[f]     = 0;
       ded_expected[f] = 0;
     end
+    atc_timeout  = CM_ATC_TIMEOUT_DEF;
     held_all     = 0;
     busy_total   = 0;
     expired_cpls = 0;
@@ -140,6 +142,7 @@ class cm_ref_model;
       hrt_cfg[g]      = CM_HRT_LIMIT_DEF;
       hrt_cfg_prev[g] = CM_HRT_LIMIT_DEF;
     end
+    atc_timeout  = CM_ATC_TIMEOUT_DEF;
     busy_total   = 0;
     expired_cpls = 0;
     err_records  = 0;
@@ -234,7 +237,7 @@ class cm_ref_model;
         CM_POOL_DED: if (ded_expected.sum() == 0) mask = 32'hFFFF_FFFF;
         CM_ATC_TIMEOUT: begin
           mask  = 32'hFFFF_FFFF;
-          value = 32'h8000;
+          value = atc_timeout;
         end
         default: ;
       endcase
@@ -298,6 +301,10 @@ class cm_ref_model;
       merged = merge(hrt_cfg[index], data, be);
       hrt_cfg_prev[index] = hrt_cfg[index];
       hrt_cfg[index] = clamp(merged[3:0], CM_HRT_LIMIT_MIN, CM_HRT_LIMIT_MAX);
+    end else if (off == CM_ATC_TIMEOUT) begin
+      merged = merge(atc_timeout, data, be);
+      atc_timeout =
+          clamp(merged[CM_ATC_TIMEOUT_W-1:0], CM_ATC_TIMEOUT_MIN, (1 << CM_ATC_TIMEOUT_W) - 1);
     end
   endfunction
 

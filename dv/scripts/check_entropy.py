@@ -173,12 +173,26 @@ class Checker:
             self.by_first[epoch] = table
         return self.by_first[epoch]
 
-    def find_start(self, epoch, word):
+    @staticmethod
+    def agreement(digest, position, words):
+        """How many of the words continue the digest from the given position."""
+        count = 0
+        for word in words:
+            at = position + count
+            if at >= DIGEST_WORDS or digest[WORD_BYTES * at:WORD_BYTES * (at + 1)] != word:
+                break
+            count += 1
+        return count
+
+    # With every sample offset indexed, a 32-bit word can start a wrong digest
+    # by chance, so the candidate that the following words continue is taken
+    def find_start(self, epoch, word, following=()):
         for attempt in range(2):
             found = self.first_words(epoch).get(word, [])
             fresh = [d for d in found if d not in self.used]
             if fresh:
-                return fresh[0], None
+                words = [word, *following]
+                return max(fresh, key=lambda d: self.agreement(d, 0, words)), None
             if found:
                 return None, self.used[found[0]]
             if attempt == 0:
@@ -241,7 +255,7 @@ class Checker:
                         self.problems.append(f"{where}: word {offset} is {word.hex()}, not word "
                                              f"{position} of the digest being delivered")
                         return
-                digest, earlier = self.find_start(epoch, word)
+                digest, earlier = self.find_start(epoch, word, words[offset + 1:])
                 if digest is None:
                     if earlier:
                         self.problems.append(f"{where}: word {offset} starts a digest already "
@@ -313,7 +327,8 @@ class Checker:
                             self.problems.append(f"{where}: word {offset} ({word.hex()}) is in "
                                                  "no logged digest")
                         break
-                    digest, position = choices[0]
+                    digest, position = max(
+                        choices, key=lambda c: self.agreement(c[0], c[1], words[offset:]))
                     if ring and aligned and position != 0:
                         self.problems.append(f"{where}: entry starts at word {position} of a "
                                              "digest")

@@ -1,0 +1,819 @@
+// RUN STATE
+longint run_stop;
+bit paused;  // traffic loops wait while set
+int ring_vfs[$];
+int reader_vfs[$];
+int ring_k[CM_NFUNC];
+bit ring_hold[CM_NFUNC];  // an FLR or the PF reset owns the ring
+bit ring_busy[CM_NFUNC];  // the ring is being restarted after a shutdown
+int reader_weight[CM_NFUNC];
+int reader_limit[CM_NFUNC];
+int timeout_cycles;
+int inval_gap;
+int source_pct[CM_NSRC];
+longint atc_reqs_base;
+longint atc_invals_base;
+
+// CLASS COUNTS
+typedef enum int {
+  EV_VF_FLR,
+  EV_READER_FLR,
+  EV_ATS,
+  EV_FAULT,
+  EV_INVAL,
+  EV_BOGUS,
+  EV_MASTER,
+  EV_HEALTH_SOFT,
+  EV_HEALTH_HARD,
+  EV_RECOVER,
+  EV_ZERO_ONE,
+  EV_ZERO_ALL,
+  EV_DROUGHT,
+  EV_BACKPRESSURE,
+  EV_CONFIG,
+  EV_KINDS
+} event_e;
+
+int event_count[EV_KINDS];
+int bad_sent[BAD_ROWS];
+int vf_flrs;
+int pf_flrs;
+int vf_enable_cycles;
+int health_faults;
+int recovers;
+int zeroizes;
+int ats_on_events;
+int ats_off_events;
+int forced_faults;
+int explicit_invals;
+int ring_restarts;
+int posted_holds;
+int reg_writes;
+int readbacks;
+int stats_compared;
+int source_fails[CM_NSRC];  // faults seen to take a source out of HEALTHY
+
+// TRAFFIC LOOPS
+task automatic wait_clear(int f);
+  while ((paused || guard[f]) && traffic_on) @(posedge clk);
+endtask
+
+task automatic read_loop(int f, int min_len, int max_len, int max_gap);
+  cm_req r;
+  while (traffic_on) begin
+    wait_clear(f);
+    if (!traffic_on) break;
+    sending[f]++;
+    guest[f].window_read($urandom_range(max_len, min_len), r);
+    sending[f]--;
+    repeat ($urandom_range(max_gap)) @(posedge clk);
+  end
+endtask
+
+bit [15:0] pf_regs[] = '{
+    CM_GLB_ID,
+    CM_GLB_ERR_SENT,
+    CM_GLB_ERR_OVF,
+    CM_SRC_CTRL,
+    CM_SRC_STATE,
+    CM_SRC_EVENT,
+    CM_CND_CTRL,
+    CM_CND_STATUS,
+    CM_CND_DIGESTS,
+    CM_CND_QDROPS,
+    CM_POOL_ZERO,
+    CM_POOL_SEC,
+    CM_POOL_DED,
+    CM_HRT_BUSY,
+    CM_HRT_EXPIRED,
+    CM_ATC_TIMEOUT,
+    CM_ATC_REQS,
+    CM_ATC_MISSES,
+    CM_ATC_FAULTS,
+    CM_ATC_INVALS,
+    CM_ATC_UNEXP,
+    CM_ATC_SWEEPS
+};
+
+// GLB_VF is left out because its reset bit is not modelled
+function automatic bit [15:0] random_reg(int f);
+  int pick = $urandom_range(11);
+  if (pick < 3) return 16'(4 * $urandom_range(CM_FN_MSGS / 4));
+  if (pick < 6 && f != 0) return ring_regs[$urandom_range($size(ring_regs)-1)];
+  if (pick < 7) return CM_REGION_MSIX + 16'(4 * $urandom_range(7));
+  if (pick < 8) return $urandom_range(1) ? CM_PBA_LO : CM_PBA_HI;
+  if (f != 0) return 16'(4 * $urandom_range(CM_FN_MSGS / 4));
+  if (pick < 9) return CM_SRC_STATS + 16'(4 * $urandom_range(4 * CM_NSRC - 1));
+  if (pick < 10 && $urandom_range(1)) return CM_POOL_CFG + 16'(4 * $urandom_range(CM_NVF));
+  if (pick < 10) return CM_HRT_CFG + 16'(4 * $urandom_range(CM_NVF));
+  return pf_regs[$urandom_range($size(pf_regs)-1)];
+endfunction
+
+// Reads that the models judge as they complete
+task automatic register_loop(int f, int max_gap);
+  cm_req r;
+  while (traffic_on) begin
+    bit [15:0] off;
+    wait_clear(f);
+    if (!traffic_on) break;
+    off = random_reg(f);
+    sending[f]++;
+    guest[f].reg_read(off, (off[2] || off >= CM_REGION_GLOBAL) ? 1 : $urandom_range(2, 1), r);
+    sending[f]--;
+    repeat ($urandom_range(max_gap)) @(posedge clk);
+  end
+endtask
+
+// Every row of the error table in turn, from a random function
+task automatic bad_loop(int min_gap, int max_gap);
+  int row = $urandom_range(BAD_ROWS - 1);
+  while (traffic_on) begin
+    int f = 0;
+    int pick = $urandom_range(2);
+    repeat ($urandom_range(max_gap, min_gap)) @(posedge clk);
+    if (pick == 1) f = reader_vfs[$urandom_range(reader_vfs.size()-1)];
+    else if (pick == 2) f = ring_vfs[$urandom_range(ring_vfs.size()-1)];
+    wait_clear(f);
+    if (!traffic_on) break;
+    sending[f]++;
+    guest[f].bad_request(bad_row_e'(row));
+    sending[f]--;
+    bad_sent[row]++;
+    row = (row + 1) % BAD_ROWS;
+  end
+endtask
+
+// RINGS
+task automatic start_ring(int f);
+  vif.msix_en[f] = 1'b1;
+  ring[f].program_msix();
+  ring[f].setup(ring_k[f], $urandom_range(8, 1));
+  ring[f].enable();
+  fork
+    automatic int g = f;
+    ring[g].run(run_stop);
+  join_none
+endtask
+
+// A ring shut down by translation faults is enabled again once its status
+// write-back has arrived
+task automatic ring_life(int f);
+  start_ring(f);
+  while (vif.cycle < run_stop) begin
+    @(posedge clk);
+    if (ring_hold[f] || !host.ring[f].status_wb_seen) continue;
+    ring_busy[f] = 1;
+    ring[f].running = 0;
+    repeat (host.grace + ring[f].gap_max) @(posedge clk);
+    ring[f].disable_ring();
+    repeat (200) @(posedge clk);
+    start_ring(f);
+    ring_restarts++;
+    ring_busy[f] = 0;
+  end
+endtask
+
+task automatic hold_ring(int f);
+  ring_hold[f] = 1;
+  while (ring_busy[f]) @(posedge clk);
+  ring[f].running = 0;
+endtask
+
+// The old driver loop must have ended before a new one starts
+task automatic resume_ring(int f);
+  repeat (ring[f].gap_max + 100) @(posedge clk);
+  start_ring(f);
+  ring_hold[f] = 0;
+endtask
+
+function automatic int pick_ring_vf();
+  return ring_vfs[$urandom_range(ring_vfs.size()-1)];
+endfunction
+
+// The first ring VF with ATS in the given state, from a random start
+function automatic int ring_vf_with_ats(bit on);
+  int start = $urandom_range(ring_vfs.size() - 1);
+  for (int i = 0; i < ring_vfs.size(); i++) begin
+    int f = ring_vfs[(start+i)%ring_vfs.size()];
+    if (vif.ats_en[f] == on && !ring_hold[f]) return f;
+  end
+  return -1;
+endfunction
+
+// CONFIGURATION
+task automatic reader_config(int f);
+  set_weight(f, reader_weight[f]);
+  write_reg(0, CM_HRT_CFG + 16'(4 * f), 32'(reader_limit[f]));
+endtask
+
+// Out-of-range values store the nearest limit, so both are written now and then
+task automatic config_write();
+  int f = $urandom_range(1) ? 0 : reader_vfs[$urandom_range(reader_vfs.size()-1)];
+  bit [31:0] value;
+  bit [31:0] expected;
+  int weight = $urandom_range(4) == 0 ? 0 : $urandom_range(3, 1);
+  int blocks = $urandom_range(4) == 0 ? 100 : $urandom_range(CM_CAP_MAX, CM_CAP_MIN);
+  int limit = $urandom_range(4) == 0 ? 12 : $urandom_range(CM_HRT_LIMIT_MAX, CM_HRT_LIMIT_MIN);
+  set_weight(f, weight, blocks);
+  read_reg(0, CM_POOL_CFG + 16'(4 * f), value);
+  expected = {
+    17'd0,
+    7'(blocks > CM_CAP_MAX ? CM_CAP_MAX : blocks),
+    4'd0,
+    4'(weight < CM_WEIGHT_MIN ? CM_WEIGHT_MIN : weight)
+  };
+  check(value == expected, $sformatf(
+        "POOL_CFG(%0d) reads %h after a write of weight %0d cap %0d", f, value, weight, blocks));
+  write_reg(0, CM_HRT_CFG + 16'(4 * f), 32'(limit));
+  read_reg(0, CM_HRT_CFG + 16'(4 * f), value);
+  check(value == (limit > CM_HRT_LIMIT_MAX ? CM_HRT_LIMIT_MAX : limit), $sformatf(
+        "HRT_CFG(%0d) reads %h after a write of %0d", f, value, limit));
+  reader_weight[f] = weight < CM_WEIGHT_MIN ? CM_WEIGHT_MIN : weight;
+  reader_limit[f]  = limit > CM_HRT_LIMIT_MAX ? CM_HRT_LIMIT_MAX : limit;
+  reg_writes += 2;
+  readbacks += 2;
+endtask
+
+// Bits above the field are reserved, and a value below 1,024 stores 1,024
+task automatic program_timeout();
+  bit [31:0] value;
+  int low = $urandom_range(CM_ATC_TIMEOUT_MIN - 1);
+  set_timeout(low);
+  read_reg(0, CM_ATC_TIMEOUT, value);
+  check(value == CM_ATC_TIMEOUT_MIN, $sformatf(
+        "ATC_TIMEOUT reads %0d after a write of %0d", value, low));
+  write_reg(0, CM_ATC_TIMEOUT, {12'hA5C, 20'(timeout_cycles)});
+  agent.timeout = timeout_cycles;
+  read_reg(0, CM_ATC_TIMEOUT, value);
+  check(value == timeout_cycles, $sformatf(
+        "ATC_TIMEOUT reads %0d after a write of %0d with reserved bits set", value, timeout_cycles
+        ));
+  reg_writes += 2;
+  readbacks += 2;
+endtask
+
+// SOURCES
+task automatic poll_state(int s, int state, int timeout, output bit reached);
+  bit [31:0] states;
+  longint start = vif.cycle;
+  reached = 0;
+  while (!reached && vif.cycle < start + timeout) begin
+    read_reg(0, CM_SRC_STATE, states);
+    reached = src_state(states, s) == state;
+    if (!reached) repeat (50) @(posedge clk);
+  end
+endtask
+
+// The source is stopped on a window boundary for the recover, so that the
+// design's window count restarts in step with the noise log. Windows offset
+// from the log make the entropy check search every sample offset, and among
+// that many digests a 32-bit word then matches a wrong one by chance.
+task automatic recover_source(int s);
+  bit reached;
+  do @(negedge clk); while (noise.source[s].fill != 0);
+  noise.source[s].valid_pct = 0;
+  write_reg(0, CM_SRC_CTRL, 32'h1 << s);
+  poll_state(s, CM_SRC_STARTUP, 2000, reached);
+  check(reached, $sformatf("source %0d not in STARTUP after its recover", s));
+  @(negedge clk);
+  noise.source[s].valid_pct = source_pct[s];
+  recovers++;
+  reg_writes++;
+endtask
+
+// A short stuck run fails the repetition-count test once, so the source
+// drops to DEGRADED and requalifies by itself
+task automatic soft_fault();
+  int s = $urandom_range(CM_NSRC - 1);
+  bit reached;
+  wait_healthy(4'h1 << s, 20000);
+  @(negedge clk);
+  noise.source[s].stuck = $urandom_range(1);
+  repeat ($urandom_range(240, 160)) @(posedge clk);
+  @(negedge clk);
+  noise.source[s].stuck = -1;
+  poll_state(s, CM_SRC_DEGRADED, 3000, reached);
+  check(reached, $sformatf("source %0d never DEGRADED after a stuck run", s));
+  if (reached) begin
+    health_faults++;
+    source_fails[s]++;
+  end
+  $display("%s: source %0d stuck briefly at cycle %0d, DEGRADED %0d", test_name, s, vif.cycle,
+           reached);
+  wait_healthy(4'h1 << s, 20000);
+endtask
+
+// A stuck source fails again in DEGRADED and only a PF recover brings it back
+task automatic hard_fault();
+  int s = $urandom_range(CM_NSRC - 1);
+  bit reached;
+  @(negedge clk);
+  noise.source[s].stuck = $urandom_range(1);
+  poll_state(s, CM_SRC_FAILED, 12000, reached);
+  check(reached, $sformatf("source %0d never FAILED while stuck", s));
+  @(negedge clk);
+  noise.source[s].stuck = -1;
+  if (reached) begin
+    health_faults++;
+    source_fails[s]++;
+  end
+  repeat ($urandom_range(400, 50)) @(posedge clk);
+  recover_source(s);
+  $display("%s: source %0d FAILED %0d, recovered at cycle %0d", test_name, s, reached, vif.cycle);
+  wait_healthy(4'h1 << s, 20000);
+endtask
+
+task automatic recover_healthy();
+  int s = $urandom_range(CM_NSRC - 1);
+  recover_source(s);
+  $display("%s: healthy source %0d recovered at cycle %0d", test_name, s, vif.cycle);
+  wait_healthy(4'h1 << s, 20000);
+endtask
+
+// Held reads pile up past the tracker while the pools are dry
+task automatic drought();
+  int length = $urandom_range(6000, 2500);
+  set_sources(4'hF, 0);
+  repeat (length) @(posedge clk);
+  for (int s = 0; s < CM_NSRC; s++) noise.source[s].valid_pct = source_pct[s];
+  $display("%s: sources paused for %0d cycles", test_name, length);
+endtask
+
+// ZEROIZE
+task automatic zeroize(bit all);
+  int f = 0;
+  int pick = $urandom_range(5);
+  bit [31:0] value;
+  longint start;
+  if (all) pick = 0;
+  if (pick == 1 || pick == 2) f = pick_ring_vf();
+  else if (pick > 2) f = reader_vfs[$urandom_range(reader_vfs.size()-1)];
+  if (all) cut_pools(0, CM_NVF);
+  else cut_pools(f, f);
+  write_reg(0, CM_POOL_ZERO,
+            (32'h1 << CM_POOL_ZERO_GO) | (all ? 32'h1 << CM_POOL_ZERO_ALL : 32'(f)));
+  start = vif.cycle;
+  do begin
+    read_reg(0, CM_POOL_ZERO, value);
+  end while (value[CM_POOL_ZERO_BUSY] && vif.cycle < start + 20000);
+  check(!value[CM_POOL_ZERO_BUSY], "POOL_ZERO still busy 20,000 cycles after the go");
+  zeroizes++;
+  reg_writes++;
+  if (all) $display("%s: zeroize of every pool took %0d cycles", test_name, vif.cycle - start);
+  else $display("%s: zeroize of function %0d took %0d cycles", test_name, f, vif.cycle - start);
+endtask
+
+// FLR
+task automatic ring_vf_flr();
+  int f = pick_ring_vf();
+  longint latency;
+  hold_ring(f);
+  flr(f, latency);
+  vf_flrs++;
+  $display("%s: FLR of ring VF %0d took %0d cycles", test_name, f, latency);
+  resume_ring(f);
+endtask
+
+task automatic reader_vf_flr();
+  int f = reader_vfs[$urandom_range(reader_vfs.size()-1)];
+  longint latency;
+  flr(f, latency);
+  vf_flrs++;
+  $display("%s: FLR of reading VF %0d took %0d cycles", test_name, f, latency);
+endtask
+
+// A loop blocked on a tag slot may still send once the pause begins, so the
+// pause lasts until the controller queues stay empty
+task automatic pause_traffic(string what);
+  int still = 0;
+  longint start = vif.cycle;
+  paused = 1;
+  while (still < 64 && vif.cycle < start + 20000) begin
+    @(posedge clk);
+    still = ctrl.idle() ? still + 1 : 0;
+  end
+  check(still >= 64, $sformatf("%s: requests still in flight 20,000 cycles after the pause", what));
+endtask
+
+// The PF reset clears the global counters, so it runs with nothing in
+// flight. VF Enable falls with it, as a controller clears it on a PF FLR,
+// and is set again once the resets are done.
+task automatic pf_flr();
+  longint latency;
+  bit [31:0] value;
+  agent.inval_gap = 0;
+  foreach (ring_vfs[i]) hold_ring(ring_vfs[i]);
+  foreach (ring_vfs[i]) ring[ring_vfs[i]].disable_ring();
+  pause_traffic("PF FLR");
+  wait_invals(-1, 40000, "before the PF FLR");
+  host_quiet(2000, 40000, "before the PF FLR");
+  translation_quiet();
+  repeat (500) @(posedge clk);
+
+  agent.timeout = CM_ATC_TIMEOUT_DEF;
+  vif.vf_enable <= 1'b0;
+  flr(0, latency);
+  pf_flrs++;
+  ref_model.vf_enable = 0;
+  read_reg(0, CM_GLB_VF, value);
+  check(value == 32'(CM_NVF), $sformatf(
+        "GLB_VF reads %h after the PF FLR with VF Enable clear", value));
+  repeat ($urandom_range(400, 50)) @(posedge clk);
+  vif.vf_enable <= 1'b1;
+  ref_model.vf_enable = 1;
+  repeat (60) @(posedge clk);
+  vf_enable_cycles++;
+  read_reg(0, CM_GLB_VF, value);
+  check(value == (32'(CM_NVF) | 32'h1 << CM_GLB_VF_ENABLE), $sformatf(
+        "GLB_VF reads %h after VF Enable was set again", value));
+  read_reg(0, CM_ATC_TIMEOUT, value);
+  check(value == CM_ATC_TIMEOUT_DEF, $sformatf("ATC_TIMEOUT reads %0d after the PF FLR", value));
+  readbacks += 3;
+  $display("%s: PF FLR took %0d cycles, VF Enable set again at cycle %0d", test_name, latency,
+           vif.cycle);
+
+  // Registers the reset returned to their defaults
+  program_timeout();
+  set_weight(0, reader_weight[0]);
+  foreach (reader_vfs[i]) reader_config(reader_vfs[i]);
+  atc_reqs_base   = agent.requests_seen;
+  atc_invals_base = agent.inval_cpls;
+  foreach (ring_vfs[i]) resume_ring(ring_vfs[i]);
+  agent.inval_gap = inval_gap;
+  paused = 0;
+endtask
+
+// TRANSLATION EVENTS
+task automatic ats_set(int f, bit on);
+  vif.ats_en[f] = on;
+  if (on) ats_on_events++;
+  else ats_off_events++;
+  if (!on && $urandom_range(1)) agent.remap_silent(f, agent.ring_page(f, host.ring[f].entries));
+  $display("%s: VF %0d ATS %s at cycle %0d", test_name, f, on ? "on" : "off", vif.cycle);
+  repeat (agent.grace + 100) @(posedge clk);
+endtask
+
+// One ring VF loses ATS and one gains it, so that both edges are seen
+task automatic ats_toggle();
+  int f = ring_vf_with_ats(1);
+  if (f >= 0) ats_set(f, 0);
+  repeat ($urandom_range(3000, 200)) @(posedge clk);
+  f = ring_vf_with_ats(0);
+  if (f >= 0) ats_set(f, 1);
+endtask
+
+xlat_answer_e fault_kinds[4] = '{XLAT_WCLEAR, XLAT_UR, XLAT_CA, XLAT_NONE};
+
+// Each kind of fault once, on ring VFs with ATS on
+task automatic translation_fault();
+  foreach (fault_kinds[i]) begin
+    int f = ring_vf_with_ats(1);
+    if (f < 0) return;
+    agent.force_answer(f, fault_kinds[i]);
+    forced_faults++;
+    $display("%s: a translation of VF %0d will be answered %s", test_name, f,
+             fault_kinds[i].name());
+  end
+endtask
+
+// A page at or just ahead of the producer, so that it is in use
+task automatic explicit_invalidate();
+  int f = ring_vf_with_ats(1);
+  xlat_page_t page;
+  int log2 = $urandom_range(5);
+  bit remap = $urandom_range(1);
+  bit pass = $urandom_range(1);
+  if (f < 0) return;
+  page = agent.ring_page(f, host.ring[f].entries + $urandom_range(CM_PAGE_ENTRIES));
+  if (agent.invalidate(f, page, log2, remap, pass) != null) explicit_invals++;
+endtask
+
+task automatic master_toggle();
+  int f = pick_ring_vf();
+  if (ring_hold[f]) return;
+  vif.bus_master_en[f] = 1'b0;
+  $display("%s: VF %0d bus mastering off at cycle %0d", test_name, f, vif.cycle);
+  repeat ($urandom_range(4000, 500)) @(posedge clk);
+  vif.bus_master_en[f] = 1'b1;
+endtask
+
+// Credit returns stay inside the condition of the read bound, and posted
+// credits are sometimes withheld for a while
+task automatic backpressure();
+  int pct = $urandom_range(100, 60);
+  int hold = (posted_holds == 0 || $urandom_range(1)) ? $urandom_range(2500, 300) : 0;
+  ctrl.tx_ready_pct = pct;
+  ctrl.err_ready_pct = $urandom_range(100, 40);
+  ctrl.return_min = $urandom_range(16, 1);
+  ctrl.return_max = $urandom_range(ctrl.bound_return, ctrl.return_min);
+  $display(
+      "%s: tx_ready %0d%%, credits back after %0d to %0d cycles, posted held %0d cycles from cycle %0d",
+      test_name, pct, ctrl.return_min, ctrl.return_max, hold, vif.cycle);
+  if (hold == 0) return;
+  hold_posted(vif.cycle + hold);
+  repeat (hold) @(posedge clk);
+  release_posted();
+  posted_holds++;
+endtask
+
+// EVENTS
+// Every kind runs once in random order before kinds are drawn at random.
+// The PF reset runs once, near the middle of the run.
+task automatic run_event(event_e kind);
+  event_count[kind]++;
+  case (kind)
+    EV_VF_FLR: ring_vf_flr();
+    EV_READER_FLR: reader_vf_flr();
+    EV_ATS: ats_toggle();
+    EV_FAULT: translation_fault();
+    EV_INVAL: explicit_invalidate();
+    EV_BOGUS: agent.send_bogus(pick_ring_vf());
+    EV_MASTER: master_toggle();
+    EV_HEALTH_SOFT: soft_fault();
+    EV_HEALTH_HARD: hard_fault();
+    EV_RECOVER: recover_healthy();
+    EV_ZERO_ONE: zeroize(0);
+    EV_ZERO_ALL: zeroize(1);
+    EV_DROUGHT: drought();
+    EV_BACKPRESSURE: backpressure();
+    default: config_write();
+  endcase
+endtask
+
+task automatic event_loop(longint pf_flr_at);
+  event_e order[$];
+  for (int k = 0; k < EV_KINDS; k++) order.push_back(event_e'(k));
+  for (int i = order.size() - 1; i > 0; i--) begin
+    int j = $urandom_range(i);
+    event_e t = order[i];
+    order[i] = order[j];
+    order[j] = t;
+  end
+  while (vif.cycle < run_stop - 20000) begin
+    repeat ($urandom_range(3500, 1000)) @(posedge clk);
+    if (pf_flrs == 0 && vif.cycle >= pf_flr_at) begin
+      pf_flr();
+      continue;
+    end
+    if (order.size() > 0) run_event(order.pop_front());
+    else run_event(event_e'($urandom_range(EV_KINDS - 1)));
+  end
+endtask
+
+// END OF RUN
+// No translation request for two timeouts, so no retry can still be due
+task automatic translation_quiet();
+  longint seen = agent.requests_seen;
+  longint last_change = vif.cycle;
+  longint start = vif.cycle;
+  while (vif.cycle < last_change + 2 * agent.timeout + 500 && vif.cycle < start + 100000) begin
+    @(posedge clk);
+    if (agent.requests_seen != seen || agent.pending.size() > 0 || agent.rx_queue.size() > 0) begin
+      seen = agent.requests_seen;
+      last_change = vif.cycle;
+    end
+  end
+  check(vif.cycle < start + 100000,
+        "translation requests still sent 100,000 cycles into the drain");
+endtask
+
+task automatic expect_stat(int f, bit [15:0] off, longint expected, string name);
+  bit [31:0] value;
+  read_own(f, off, value);
+  stats_compared++;
+  check(value == expected[31:0], $sformatf(
+        "function %0d %s reads %0d, expected %0d", f, name, value, expected));
+endtask
+
+// Counters the reference model predicts exactly once nothing is in flight
+task automatic final_statistics();
+  bit [31:0] value;
+  ref_model.quiescent = 1;
+  for (int f = 0; f < CM_NFUNC; f++) begin
+    foreach (ring_vfs[i]) if (ring_vfs[i] == f) ring_counters(f);
+    expect_stat(f, CM_FN_READS, ref_model.window_cpls[f], "FN_READS");
+    expect_stat(f, CM_FN_BUSY, ref_model.busy_cpls[f], "FN_BUSY");
+    expect_stat(f, CM_FN_HELD, 0, "FN_HELD");
+    if (!ref_model.ring_fed[f]) expect_stat(f, CM_FN_WORDS, ref_model.words_seen[f], "FN_WORDS");
+    read_reg(f, CM_FN_ID, value);
+    stats_compared++;
+  end
+  expect_stat(0, CM_HRT_BUSY, ref_model.busy_total, "HRT_BUSY");
+  expect_stat(0, CM_HRT_EXPIRED, ref_model.expired_cpls, "HRT_EXPIRED");
+  expect_stat(0, CM_GLB_ERR_SENT, ref_model.err_records, "GLB_ERR_SENT");
+  expect_stat(0, CM_GLB_ERR_OVF, ref_model.ovf_records, "GLB_ERR_OVF");
+  expect_stat(0, CM_ATC_REQS, agent.requests_seen - atc_reqs_base, "ATC_REQS");
+  expect_stat(0, CM_ATC_INVALS, agent.inval_cpls - atc_invals_base, "ATC_INVALS");
+  for (int s = 0; s < CM_NSRC; s++) begin
+    expect_stat(0, CM_SRC_STATS + 16'(16 * s) + CM_SRC_SAMPLES, noise.source[s].samples, $sformatf(
+                "SRC_SAMPLES(%0d)", s));
+    read_own(0, CM_SRC_STATS + 16'(16 * s) + CM_SRC_FAILS, value);
+    check(value >= source_fails[s], $sformatf(
+          "SRC_FAILS(%0d) reads %0d after %0d faults took it out of HEALTHY",
+          s,
+          value,
+          source_fails[s]
+          ));
+  end
+  read_reg(0, CM_ATC_TIMEOUT, value);
+  check(value == timeout_cycles, $sformatf(
+        "ATC_TIMEOUT reads %0d at the end, %0d written", value, timeout_cycles));
+  readbacks++;
+endtask
+
+// Every class the test means to run must have happened
+task automatic class_counts();
+  int lengths[CM_RD_MAX_DW+1];
+  int missing[$];
+  string line = "";
+  int malformed = bad_sent[BAD_DATA_BEATS] + bad_sent[BAD_4K_CROSS] + bad_sent[BAD_BYTE_ENABLES];
+  int unsupported = bad_sent[BAD_PREFIX] + bad_sent[BAD_TYPE] + bad_sent[BAD_MESSAGE] +
+      bad_sent[BAD_NO_FUNCTION] + bad_sent[BAD_UNMAPPED];
+  foreach (ref_model.window_log[i]) begin
+    cm_expect e = ref_model.window_log[i];
+    if (e.seen) lengths[e.req.len]++;
+  end
+  for (int len = 1; len <= CM_RD_MAX_DW; len++) begin
+    line = {line, $sformatf(" %0d:%0d", len, lengths[len])};
+    if (lengths[len] == 0) missing.push_back(len);
+  end
+  $display("classes: window reads by length%s", line);
+  $display(
+      "classes: window reads 1 DW %0d, 2-4 DW %0d, 5-8 DW %0d, 9-15 DW %0d, 16 DW %0d", lengths[1],
+      lengths[2] + lengths[3] + lengths[4], lengths[5] + lengths[6] + lengths[7] + lengths[8],
+      lengths[9] + lengths[10] + lengths[11] + lengths[12] + lengths[13] + lengths[14] + lengths[15],
+      lengths[16]);
+  $display("classes: %0d busy, %0d expired, %0d reset completions, %0d register reads checked",
+           ctrl.busy_seen, ctrl.expired_seen, ctrl.reset_seen, ctrl.reg_reads_checked);
+  $display("classes: ring entries %0d translated, %0d untranslated, %0d write-backs, %0d messages",
+           agent.translated_writes, agent.untranslated_entries, host.write_backs_seen,
+           host.messages_seen);
+  $display(
+      "classes: translation answers %0d ok, %0d W clear, %0d UR, %0d CA, %0d none, %0d late, %0d forced",
+      agent.answers_of[XLAT_OK], agent.answers_of[XLAT_WCLEAR], agent.answers_of[XLAT_UR],
+      agent.answers_of[XLAT_CA], agent.answers_of[XLAT_NONE], agent.answers_of[XLAT_LATE],
+      forced_faults);
+  $display(
+      "classes: %0d invalidates (%0d explicit), %0d completions, %0d remaps, %0d pages revoked, %0d ATS on, %0d ATS off, %0d ring restarts",
+      agent.invals_sent, explicit_invals, agent.inval_cpls, agent.remaps, agent.dead_at.size(),
+      ats_on_events, ats_off_events, ring_restarts);
+  $display(
+      "classes: %0d VF FLRs, %0d PF FLRs, %0d VF Enable cycles, %0d health faults, %0d recovers, %0d zeroizes",
+      vf_flrs, pf_flrs, vf_enable_cycles, health_faults, recovers, zeroizes);
+  $display(
+      "classes: %0d malformed, %0d poisoned, %0d unsupported, %0d access-rule requests, %0d bogus completions",
+      malformed, bad_sent[BAD_POISONED], unsupported, bad_sent[BAD_ACCESS_RULE],
+      event_count[EV_BOGUS]);
+  $display(
+      "classes: %0d register writes, %0d read back, %0d statistics compared, %0d droughts, %0d backpressure changes, %0d posted credit holds",
+      reg_writes, readbacks, stats_compared, event_count[EV_DROUGHT], event_count[EV_BACKPRESSURE],
+      posted_holds);
+
+  check(missing.size() == 0, $sformatf("no completed window read of length %p", missing));
+  check(ctrl.busy_seen > 0, "no read found the tracker full");
+  check(ctrl.expired_seen > 0, "no held read reached its deadline");
+  check(agent.translated_writes > 0, "no ring entry with ATS on");
+  check(agent.untranslated_entries > 0, "no ring entry with ATS off");
+  check(host.write_backs_seen > 0 && host.messages_seen > 0, "no write-back or no ring message");
+  check(agent.answers_of[XLAT_WCLEAR] > 0, "no translation answered with W clear");
+  check(agent.answers_of[XLAT_UR] > 0, "no translation answered UR");
+  check(agent.answers_of[XLAT_CA] > 0, "no translation answered CA");
+  check(agent.answers_of[XLAT_NONE] > 0, "no translation left unanswered");
+  check(agent.inval_cpls > 0 && agent.remaps > 0, "no invalidate of a remapped page completed");
+  check(agent.dead_at.size() > 0, "no host page revoked, so no write was judged against one");
+  check(ats_on_events > 0 && ats_off_events > 0, "ATS enable not toggled both ways");
+  check(vf_flrs > 0 && pf_flrs > 0 && vf_enable_cycles > 0, "no VF FLR, PF FLR or VF Enable cycle");
+  check(health_faults > 0, "no health fault took a source out of HEALTHY");
+  check(recovers > 0, "no PF recover");
+  check(zeroizes > 0, "no zeroize");
+  check(
+      malformed > 0 && bad_sent[BAD_POISONED] > 0 && unsupported > 0 &&
+            bad_sent[BAD_ACCESS_RULE] > 0,
+      "an error class was never sent");
+  check(posted_holds > 0, "posted credits never withheld");
+  check(reg_writes > 0 && readbacks > 0 && stats_compared > 0 && ctrl.reg_reads_checked > 0,
+        "no register traffic");
+endtask
+
+// RANDOM TEST
+task automatic test_random();
+  longint run_cycles = 250000;
+  int vfs[$];
+  int rings;
+  void'($value$plusargs("RUN_CYCLES=%d", run_cycles));
+  random_backpressure();
+  ctrl.err_ready_pct = $urandom_range(100, 50);
+  for (int s = 0; s < CM_NSRC; s++) begin
+    source_pct[s] = $urandom_range(100, 85);
+    noise.source[s].valid_pct = source_pct[s];
+    noise.source[s].one_permille = $urandom_range(550, 450);
+  end
+  boot($urandom());
+  agent.latency_min = 20;
+  agent.latency_max = $urandom_range(3000, 300);
+  agent.answer_pct = '{
+      90,
+      $urandom_range(3),
+      $urandom_range(3),
+      $urandom_range(3),
+      $urandom_range(2),
+      $urandom_range(2)
+  };
+  agent.s_pct = 25;
+  agent.u_pct = 2;
+  timeout_cycles = $urandom_range(8192, 2048);
+  inval_gap = $urandom_range(6000, 1500);
+  $display("%s: translation latency up to %0d, timeout %0d, answers %p, invalidates every %0d",
+           test_name, agent.latency_max, timeout_cycles, agent.answer_pct, inval_gap);
+  wait_healthy(4'hF, 30000);
+  program_timeout();
+
+  // Roles: four to six ring VFs and ten reading VFs, picked at random
+  for (int f = 1; f <= CM_NVF; f++) vfs.push_back(f);
+  for (int i = vfs.size() - 1; i > 0; i--) begin
+    int j = $urandom_range(i);
+    int t = vfs[i];
+    vfs[i] = vfs[j];
+    vfs[j] = t;
+  end
+  rings = 4 + $urandom_range(2);
+  for (int i = 0; i < rings; i++) ring_vfs.push_back(vfs[i]);
+  for (int i = 6; i < 16; i++) reader_vfs.push_back(vfs[i]);
+
+  // Readers on low weights so that the rings cross pages
+  reader_weight[0] = $urandom_range(3, 1);
+  reader_limit[0]  = CM_HRT_LIMIT_DEF;
+  set_weight(0, reader_weight[0]);
+  foreach (reader_vfs[i]) begin
+    int f = reader_vfs[i];
+    reader_weight[f] = $urandom_range(3, 1);
+    reader_limit[f] = $urandom_range(CM_HRT_LIMIT_MAX, CM_HRT_LIMIT_MIN);
+    guest[f].max_inflight = $urandom_range(8, 2);
+    guest[f].random_be = $urandom_range(1);
+    reader_config(f);
+  end
+  guest[0].max_inflight = 4;
+
+  traffic_on = 1;
+  run_stop = vif.cycle + run_cycles;
+  foreach (ring_vfs[i]) begin
+    int f = ring_vfs[i];
+    ring_k[f] = $urandom_range(10, 7);
+    ring[f].high = $urandom_range(1);
+    ring[f].gap_min = $urandom_range(200, 10);
+    ring[f].gap_max = ring[f].gap_min + $urandom_range(1500);
+    vif.ats_en[f] = i == 0 ? 1'b1 : i == 1 ? 1'b0 : $urandom_range(3) != 0;
+    $display("%s: VF %0d ring 2^%0d, ATS %s", test_name, f, ring_k[f],
+             vif.ats_en[f] ? "on" : "off");
+  end
+  $display("%s: reading VFs %p", test_name, reader_vfs);
+
+  foreach (ring_vfs[i]) begin
+    automatic int g = ring_vfs[i];
+    fork
+      ring_life(g);
+    join_none
+    if ($urandom_range(3) == 0) begin
+      fork
+        read_loop(g, 2, 16, 800);
+      join_none
+    end
+    if ($urandom_range(1)) begin
+      fork
+        register_loop(g, 600);
+      join_none
+    end
+  end
+  foreach (reader_vfs[i]) begin
+    automatic int g = reader_vfs[i];
+    fork
+      read_loop(g, 1, CM_RD_MAX_DW, $urandom_range(1500, 100));
+    join_none
+    if ($urandom_range(3) == 0) begin
+      fork
+        register_loop(g, 800);
+      join_none
+    end
+  end
+  fork
+    read_loop(0, 1, CM_RD_MAX_DW, 500);
+    register_loop(0, 150);
+    bad_loop(100, 1500);
+  join_none
+  agent.inval_gap = inval_gap;
+
+  event_loop(vif.cycle + $urandom_range(run_cycles * 6 / 10, run_cycles * 4 / 10));
+  while (vif.cycle < run_stop) @(posedge clk);
+
+  // DRAIN
+  agent.inval_gap = 0;
+  paused = 0;
+  for (int f = 1; f < CM_NFUNC; f++) vif.bus_master_en[f] = 1'b1;
+  repeat (8000) @(posedge clk);
+  quiesce(40000);
+  wait_invals(-1, 40000, "drain");
+  translation_quiet();
+  repeat (500) @(posedge clk);
+  final_statistics();
+  class_counts();
+endtask
