@@ -1,6 +1,7 @@
 # Synthesis of one unit at the ASAP7 slow corner (gatesyn).
-# Arguments: top module, file list, SDC, output folder.
-lassign $argv top file_list sdc out_dir
+# Arguments: top module, file list, SDC, output folder and, for the
+# equivalence check, a folder for the inner stages.
+lassign $argv top file_list sdc out_dir stages_dir
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set libs [list \
@@ -46,7 +47,11 @@ read_rtl {*}$rtl_options {*}$sources
 set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc
-synthesize
+if {$stages_dir ne ""} {
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 
 # REPORTS
 file mkdir $out_dir

@@ -21,3 +21,6 @@ $(SYNTH) lint --top $(1) $(SYNTH_LINT_OPTS) $(addprefix --ours ,$(SYNTH_MACRO_MO
 endef
 
 include tools/synth.mk
+include tools/eqcheck.mk
+include tools/gl.mk
+include tools/pnr.mk
