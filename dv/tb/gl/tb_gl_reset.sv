@@ -1,0 +1,126 @@
+module tb_gl_reset;
+  import cm_dv_pkg::*;
+
+  `include "harness.svh"
+
+  int errors;
+  int cycles_after;
+
+  bit seen_unknown [string];
+  bit idle_unknown [string];
+
+  // OUTPUT CHECKS
+  // Count a port once, at the first cycle it shows X or Z
+  function automatic void check_known(string port, bit unknown);
+    if (!unknown || seen_unknown.exists(port)) return;
+    seen_unknown[port] = 1;
+    errors++;
+    $error("[%0d] %s unknown after reset", vif.cycle, port);
+  endfunction
+
+  // Payload with its valid low may be X and is only noted
+  function automatic void note_idle(string port, bit unknown);
+    if (unknown) idle_unknown[port] = 1;
+  endfunction
+
+  task automatic check_outputs();
+    check_known("rx_ready", $isunknown(vif.rx_ready));
+    check_known("rx_np_ok", $isunknown(vif.rx_np_ok));
+    check_known("tx_valid", $isunknown(vif.tx_valid));
+    check_known("err_valid", $isunknown(vif.err_valid));
+    check_known("flr_done", $isunknown(vif.flr_done));
+
+    if (vif.tx_valid === 1'b1) begin
+      check_known("tx_sop", $isunknown(vif.tx_sop));
+      check_known("tx_eop", $isunknown(vif.tx_eop));
+      check_known("tx_data", $isunknown(vif.tx_data));
+    end else begin
+      note_idle("tx_sop", $isunknown(vif.tx_sop));
+      note_idle("tx_eop", $isunknown(vif.tx_eop));
+      note_idle("tx_data", $isunknown(vif.tx_data));
+    end
+
+    if (vif.err_valid === 1'b1) begin
+      check_known("err_func", $isunknown(vif.err_func));
+      check_known("err_type", $isunknown(vif.err_type));
+      check_known("err_hdr_valid", $isunknown(vif.err_hdr_valid));
+      check_known("err_overflow", $isunknown(vif.err_overflow));
+      if (vif.err_hdr_valid === 1'b1) check_known("err_hdr", $isunknown(vif.err_hdr));
+    end else begin
+      note_idle("err_func", $isunknown(vif.err_func));
+      note_idle("err_type", $isunknown(vif.err_type));
+      note_idle("err_hdr_valid", $isunknown(vif.err_hdr_valid));
+      note_idle("err_overflow", $isunknown(vif.err_overflow));
+      note_idle("err_hdr", $isunknown(vif.err_hdr));
+    end
+  endtask
+
+  // No port accepts or offers a transfer while reset is asserted
+  function automatic void check_quiet();
+    if ({vif.rx_ready, vif.rx_np_ok, vif.tx_valid, vif.err_valid, vif.flr_done} === '0) return;
+    errors++;
+    $error("[%0d] during reset: rx_ready %b rx_np_ok %b tx_valid %b err_valid %b flr_done %h",
+           vif.cycle, vif.rx_ready, vif.rx_np_ok, vif.tx_valid, vif.err_valid, vif.flr_done);
+  endfunction
+
+  // IDLE INPUTS
+  task automatic drive_idle();
+    vif.rx_valid        = 1'b0;
+    vif.rx_sop          = 1'b0;
+    vif.rx_eop          = 1'b0;
+    vif.rx_data         = '0;
+    vif.rx_func         = '0;
+    vif.tx_ready        = 1'b1;
+    vif.cred_ph_limit   = '0;
+    vif.cred_pd_limit   = '0;
+    vif.cred_nph_limit  = '0;
+    vif.cred_npd_limit  = '0;
+    vif.cred_cplh_limit = '0;
+    vif.cred_cpld_limit = '0;
+    vif.cred_ph_inf     = 1'b1;
+    vif.cred_pd_inf     = 1'b1;
+    vif.cred_nph_inf    = 1'b1;
+    vif.cred_npd_inf    = 1'b1;
+    vif.cred_cplh_inf   = 1'b1;
+    vif.cred_cpld_inf   = 1'b1;
+    vif.flr_req         = '0;
+    vif.bus_master_en   = '1;
+    vif.msix_en         = '0;
+    vif.msix_fmask      = '0;
+    vif.ats_en          = '0;
+    vif.vf_enable       = 1'b1;
+    vif.num_vfs         = 6'(CM_NVF);
+    vif.pf_rid          = 16'h0100;
+    vif.first_vf_offset = 16'h0001;
+    vif.vf_stride       = 16'h0001;
+    vif.err_ready       = 1'b1;
+    vif.src_bit         = '0;
+    vif.src_valid       = '0;
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("CYCLES_AFTER=%d", cycles_after)) cycles_after = 200;
+    drive_idle();
+
+    // Reset falls after time zero so that it is an edge the design sees
+    vif.rst_n = 1'b1;
+    #1 vif.rst_n = 1'b0;
+    repeat (20) begin
+      @(negedge clk);
+      check_quiet();
+    end
+    @(posedge clk);
+    vif.rst_n <= 1'b1;
+
+    repeat (cycles_after) begin
+      @(negedge clk);
+      check_outputs();
+    end
+
+    foreach (idle_unknown[port]) $display("note: %s unknown while its valid is low", port);
+    if (errors > 0) $fatal(1, "reset from X failed: %0d errors", errors);
+    $display("reset from X passed: control outputs known for %0d cycles after reset", cycles_after);
+    $finish;
+  end
+endmodule
