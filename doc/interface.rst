@@ -944,10 +944,14 @@ sent when MSI-X is enabled for the function, neither the function mask nor
 the vector mask is set and bus mastering is on, and its pending bit clears
 when the TX arbiter takes the message. The message is a 1-DW MemWr,
 untranslated, to the table's address with the table's data, with a 4-DW
-header above 4 GiB. Pending vectors of different functions are sent round
-robin. FN_MSGS counts the function's messages. An event while the vector is
-pending is merged with it. FLR returns the function's table, PBA and
-FN_MSGS to reset values, so its pending events are lost.
+header above 4 GiB. A message whose first beat the TX arbiter has not taken
+is withdrawn in the cycle after its vector may no longer be sent (MSI-X
+disabled, a mask set, bus mastering off or FLR). Its pending bit stays set,
+so the message is sent once the vector is allowed again. Pending vectors of
+different functions are sent round robin. FN_MSGS counts the function's
+messages. An event while the vector is pending is merged with it. FLR
+returns the function's table, PBA and FN_MSGS to reset values, so its
+pending events are lost.
 
 Translation cache
 =================
@@ -1034,9 +1038,14 @@ The protocol models check these rules (see the protocol model notes).
   invalidate request.
 - When a function's ATS enable falls, the cache clears all of its entries
   and marks its outstanding requests stale, and the ring engine drops its
-  numbered writes not yet taken by the TX arbiter. No lookup for the
-  function is made until this is done. A translated write taken before the
-  fall is still sent.
+  numbered writes whose first beat the TX arbiter has not taken, including
+  one already offered on its port. No lookup for the function is made until
+  this is done. Both units see ``ats_en`` through one register at the top
+  level, and the engine withdraws an offered write in the cycle after the
+  fall reaches it. A translated write of f can therefore be taken up to the
+  cycle in which the fall reaches the units, which is the cycle after
+  ``ats_en[f]`` is first low at the port, and never later. One taken by
+  then is still sent whole.
 - An FLR does not remove queued invalidate requests or pending bits, and
   their completions are still sent.
 - A translation completion with W clear, or with a UR or CA status, is a
@@ -1106,8 +1115,9 @@ Where requests meet
      - the doorbell is checked against the producer index after the write
    * - a ring disable, bus mastering off, ATS enable fall or FLR and a ring
        write not yet taken by the TX arbiter
-     - the write is dropped and its number retires; a write already taken is
-       sent
+     - a write whose first beat is not taken, offered or not, is dropped and
+       its number retires in order; a write whose first beat is taken is
+       sent whole
    * - an invalidation and a final lookup of the same page
      - a lookup in its first stage in the clear cycle misses and its entry is
        discarded; a numbered write is covered by the drain
@@ -1490,8 +1500,9 @@ event pulse, no ready. ``sfe_health_event`` is PF vector 0 and
 ``ctl_msix_err`` (pulse) PF vector 1. ``dma_flr_done[32:0]`` marks functions
 with no ring work left in the engine (nothing staged, numbered or waiting to
 be sent) while ``ctl_flr_busy`` is set, and ``msix_flr_done[32:0]`` marks
-functions in FLR with no message offered to the TX arbiter. Function control
-waits for both.
+functions in FLR with no message on the port to the TX arbiter. A write or
+message whose first beat the arbiter has taken is finished before either
+rises. Function control waits for both.
 The pool manager reports double-error words of ring grants as it does for
 held reads.
 
@@ -1537,6 +1548,45 @@ passes beats straight through, so a producer's TLP counts for register-read
 ordering from its first beat and is taken when its last beat is accepted.
 ``txa_ctl_pending[32:0]`` marks functions with a TLP accepted but not yet
 sent.
+
+A TLP whose first beat has been accepted is always sent whole. Before that,
+the ring engine and MSI-X may withdraw an offered first beat, and they do
+so in the cycle after the TLP may no longer go:
+
+.. list-table::
+   :header-rows: 1
+
+   * - producer
+     - TLP
+     - withdrawn when
+   * - ring engine
+     - ring write
+     - its ring is disabled or stopped (shutdown, bus mastering off or FLR),
+       or ATS enable is low for a numbered write or high for a write staged
+       untranslated
+   * - ring engine
+     - write-back
+     - its ring is disabled, bus mastering is off or its function is in FLR
+   * - MSI-X
+     - message
+     - its vector may not be sent
+
+A withdrawn TLP is dropped as if it had never left the producer's queue.
+Valid stays low for at least one cycle, and the TLP is never offered again.
+Other producers never withdraw a beat. A withdrawal frees the posted merge,
+which picks again in the next cycle. The arbiter acts on a TLP only from its
+first beat accepted, so a withdrawn TLP never counts for register-read
+ordering or ``txa_ctl_pending``. The withdrawal waits a cycle because the
+valid of a posted producer feeds the ready of all three through the merge.
+The ring engine sees ``bus_master_en`` and ``ctl_flr_busy`` through one
+register and MSI-X sees them directly, so a first beat accepted in cycle n
+needs bus mastering on and no FLR of its function in cycle n-2 for the ring
+engine and in cycle n-1 for MSI-X.
+
+Each port takes beats into an input register and an 8-beat buffer. While
+the arbiter grants nothing from a port, at most 9 beats of that port's TLPs
+have been accepted, and the three posted producers share the posted port's
+9 beats.
 
 Function control
 ----------------

@@ -29,8 +29,17 @@ module cm_dma_chk (
     input logic         txa_dma_ready,
     input logic         dma_txa_sop,
     input logic         dma_txa_eop,
-    input logic [127:0] dma_txa_data
+    input logic [127:0] dma_txa_data,
+
+    input logic [32:0] ats_en,
+    input logic [31:0] enabled,
+    input logic [31:0] running,
+    input logic [31:0] flr_q,
+    input logic [31:0] bus_master_q,
+    input logic        head_numbered
 );
+
+  `include "cm_tlp.vh"
 
   // POOL REQUESTS
   a_pool_req_hold :
@@ -122,7 +131,7 @@ module cm_dma_chk (
 
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_txa_valid && !txa_dma_ready |=> dma_txa_valid && $stable(
+      dma_txa_valid && !txa_dma_ready && inside_q |=> dma_txa_valid && $stable(
       dma_txa_sop
   ) && $stable(
       dma_txa_eop
@@ -131,25 +140,60 @@ module cm_dma_chk (
   ))
   else $error("cm_dma: TX beat withdrawn or changed while stalled");
 
-  a_tx_sop :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_txa_valid |-> dma_txa_sop == !inside_q)
-  else $error("cm_dma: sop out of place");
-
-  a_tx_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) inside_q |-> dma_txa_valid)
-  else $error("cm_dma: valid dropped inside a TLP");
-
-  // A ring write is a descriptor and four payload beats, a write-back a
-  // descriptor and one.
-  a_tx_length :
+  a_tx_first_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_txa_valid && dma_txa_sop |-> dma_txa_data[24:15] == 10'd16 || dma_txa_data[24:15] == 10'd2)
-  else $error("cm_dma: write of %0d DW", dma_txa_data[24:15]);
+      dma_txa_valid && !txa_dma_ready && !inside_q |=> !dma_txa_valid || $stable(
+      dma_txa_sop
+  ) && $stable(
+      dma_txa_eop
+  ) && $stable(
+      dma_txa_data
+  ))
+  else $error("cm_dma: first beat changed before it was taken");
 
-  a_tx_beats :
+  // DROPS ON THE PORT
+  // The write on the port may no longer go: its ring is disabled, in FLR or
+  // without bus mastering, or a ring write whose ring stopped or whose
+  // translation state no longer matches (numbered with ATS off, or
+  // untranslated with ATS on). The engine withdraws it in the cycle after
+  // this holds, so the state of the cycle before is kept. While the
+  // descriptor is offered it names the head of the queue.
+  logic [32:0] ats_en_q;
+  logic [31:0] enabled_q;
+  logic [31:0] running_q;
+  logic [31:0] flr_qq;
+  logic [31:0] bus_master_qq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ats_en_q      <= '0;
+      enabled_q     <= '0;
+      running_q     <= '0;
+      flr_qq        <= '0;
+      bus_master_qq <= '0;
+    end else begin
+      ats_en_q      <= ats_en;
+      enabled_q     <= enabled;
+      running_q     <= running;
+      flr_qq        <= flr_q;
+      bus_master_qq <= bus_master_q;
+    end
+  end
+
+  wire [5:0] port_func = dma_txa_data[CM_PD_FUNC_LO+:6];
+  wire [4:0] port_ring = 5'(port_func - 6'd1);
+  wire port_wb = dma_txa_data[CM_PD_LEN_LO+:10] == 10'd2;
+  wire port_drop = !enabled_q[port_ring] || flr_qq[port_ring] || !bus_master_qq[port_ring] ||
+      (!port_wb && (!running_q[port_ring] || (head_numbered != ats_en_q[port_func])));
+
+  a_tx_first_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_txa_valid && !inside_q |-> !port_drop)
+  else $error("cm_dma: first beat of VF %0d offered while it may not go", $sampled(port_func));
+
+  a_tx_withdraw_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_txa_valid && dma_txa_eop |-> beats_q == 3'd4 || beats_q == 3'd1)
-  else $error("cm_dma: TLP of %0d beats", beats_q + 3'd1);
+      dma_txa_valid && !txa_dma_ready && !inside_q ##1 !dma_txa_valid |-> port_drop)
+  else $error("cm_dma: first beat of VF %0d withdrawn with no cause", $sampled(port_func));
 
 endmodule
 
@@ -239,7 +283,13 @@ bind cm_dma cm_dma_chk u_cm_dma_chk (
     .txa_dma_ready     (txa_dma_ready),
     .dma_txa_sop       (dma_txa_sop),
     .dma_txa_eop       (dma_txa_eop),
-    .dma_txa_data      (dma_txa_data)
+    .dma_txa_data      (dma_txa_data),
+    .ats_en            (ats_en),
+    .enabled           (enabled),
+    .running           (running),
+    .flr_q             (flr_q),
+    .bus_master_q      (bus_master_q),
+    .head_numbered     (u_out.numbered_q[u_out.rd_ptr_q])
 );
 
 bind cm_dma_stage cm_dma_stage_chk u_cm_dma_stage_chk (

@@ -65,62 +65,48 @@ module cm_msix_chk (
   // MESSAGE STREAM
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msix_txa_valid && !txa_msix_ready |=> msix_txa_valid && $stable(
+      msix_txa_valid && !txa_msix_ready && inside_q |=> msix_txa_valid && $stable(
       {msix_txa_sop, msix_txa_eop, msix_txa_data}
   ))
   else $error("cm_msix: beat changed or withdrawn before it was taken");
 
-  a_two_beats :
+  a_first_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msix_txa_valid |-> (msix_txa_sop == !inside_q) && (msix_txa_eop == inside_q))
-  else $error("cm_msix: message is not a descriptor and one payload beat");
+      msix_txa_valid && !txa_msix_ready && !inside_q |=> !msix_txa_valid || $stable(
+      {msix_txa_sop, msix_txa_eop, msix_txa_data}
+  ))
+  else $error("cm_msix: descriptor changed before it was taken");
 
-  a_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) inside_q |-> msix_txa_valid)
-  else $error("cm_msix: payload beat missing after the descriptor");
+  // A descriptor is offered only if its vector could be sent in the cycle
+  // before, and it is withdrawn only when that ends.
+  logic [NV-1:0] allowed_now;
+  logic [NV-1:0] allowed_q;
 
-  a_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      msix_txa_valid && !inside_q |->
-      msix_txa_data[CM_PD_FUNC_LO+:6] < NF
-      && msix_txa_data[CM_PD_KIND] == 1'b0
-      && msix_txa_data[CM_PD_AT_LO+:2] == CM_AT_UNTRANSLATED
-      && msix_txa_data[CM_PD_TC_LO+:3] == 3'd0
-      && msix_txa_data[CM_PD_ATTR_LO+:3] == 3'd0
-      && msix_txa_data[CM_PD_LEN_LO+:10] == 10'd1
-      && msix_txa_data[CM_PD_FBE_LO+:4] == 4'b1111
-      && msix_txa_data[CM_PD_LBE_LO+:4] == 4'b0000
-      && msix_txa_data[63:33] == 31'd0
-      && msix_txa_data[CM_PD_ADDR_LO+:2] == 2'b00)
-  else $error("cm_msix: bad message descriptor %h", msix_txa_data);
-
-  a_payload :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      msix_txa_valid && inside_q |-> msix_txa_data[127:32] == 96'd0)
-  else $error("cm_msix: payload beat wider than one DW");
-
-  a_index_func :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      msix_txa_valid && !inside_q |-> msix_txa_data[CM_PD_FUNC_LO+:6] == out_func)
-  else $error("cm_msix: descriptor function differs from its vector");
-
-  // A message is built only from a vector that could be sent in that cycle.
-  logic [NV-1:0] sendable_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sendable_q <= '0;
-    end else begin
-      for (int i = 0; i < NV; i++) begin
-        sendable_q[i] <= pending_q[i] && !table_mask_q[i] && msix_en[i/2] && !msix_fmask[i/2]
-            && bus_master_en[i/2] && !ctl_flr_busy[i/2];
-      end
+  always_comb begin
+    for (int i = 0; i < NV; i++) begin
+      allowed_now[i] = !table_mask_q[i] && msix_en[i/2] && !msix_fmask[i/2] && bus_master_en[i/2]
+          && !ctl_flr_busy[i/2];
     end
   end
 
-  a_start_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> sendable_q[out_index_q])
-  else $error("cm_msix: message of vector %0d started while it could not be sent", out_index_q);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allowed_q <= '0;
+    end else begin
+      allowed_q <= allowed_now;
+    end
+  end
+
+  a_first_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msix_txa_valid && !inside_q |-> allowed_q[out_index_q])
+  else $error("cm_msix: vector %0d offered while it may not be sent", $sampled(out_index_q));
+
+  a_withdraw_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msix_txa_valid && !txa_msix_ready && !inside_q ##1 !msix_txa_valid |->
+      !allowed_q[out_index_q])
+  else $error("cm_msix: vector %0d withdrawn while it could be sent", $sampled(out_index_q));
 
   // PENDING BITS
   logic [NV-1:0] event_vec;

@@ -33,8 +33,21 @@ module cm_top_chk (
     input logic [  2:0] err_type,
     input logic         err_hdr_valid,
     input logic         err_overflow,
-    input logic [127:0] err_hdr
+    input logic [127:0] err_hdr,
+    input logic [ 32:0] bus_master_en,
+    input logic [ 32:0] ats_en_q,
+    input logic [ 32:0] ctl_flr_busy,
+    input logic         dma_txa_valid,
+    input logic         txa_dma_ready,
+    input logic         dma_txa_sop,
+    input logic [127:0] dma_txa_data,
+    input logic         msix_txa_valid,
+    input logic         txa_msix_ready,
+    input logic         msix_txa_sop,
+    input logic [127:0] msix_txa_data
 );
+
+  `include "cm_tlp.vh"
 
   // TX PACKET STATE
   logic        tx_in_tlp;
@@ -183,6 +196,52 @@ module cm_top_chk (
   assert property (@(posedge clk) disable iff (!rst_n) tx_start && tx_is_np |-> fits_h(
       cred_nph_limit, used_nph, cred_nph_inf
   ));
+
+  // WRITES THAT MAY NO LONGER GO
+  // A first beat taken by the TX arbiter needs bus mastering on and no FLR
+  // of its function two cycles before for the ring engine, which registers
+  // both, and one cycle before for MSI-X. A translated ring write also needs
+  // the registered ATS enable in the cycle before.
+  wire [5:0] dma_func = dma_txa_data[CM_PD_FUNC_LO+:6];
+  wire [5:0] msix_func = msix_txa_data[CM_PD_FUNC_LO+:6];
+  wire dma_first = dma_txa_valid && txa_dma_ready && dma_txa_sop;
+  wire msix_first = msix_txa_valid && txa_msix_ready && msix_txa_sop;
+  logic [32:0] ats_q;
+  logic [32:0] master_q;
+  logic [32:0] master_qq;
+  logic [32:0] flr_busy_q;
+  logic [32:0] flr_busy_qq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ats_q       <= '0;
+      master_q    <= '0;
+      master_qq   <= '0;
+      flr_busy_q  <= '0;
+      flr_busy_qq <= '0;
+    end else begin
+      ats_q       <= ats_en_q;
+      master_q    <= bus_master_en;
+      master_qq   <= master_q;
+      flr_busy_q  <= ctl_flr_busy;
+      flr_busy_qq <= flr_busy_q;
+    end
+  end
+
+  a_translated_ats_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_first && dma_txa_data[CM_PD_AT_LO+:2] == CM_AT_TRANSLATED |-> ats_q[dma_func])
+  else $error("cm_top: translated write of VF %0d after ATS off", $sampled(dma_func));
+
+  a_dma_master_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_first |-> master_qq[dma_func] && !flr_busy_qq[dma_func])
+  else $error("cm_top: ring write of VF %0d after a stop", $sampled(dma_func));
+
+  a_msix_master_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msix_first |-> master_q[msix_func] && !flr_busy_q[msix_func])
+  else $error("cm_top: message of function %0d after a stop", $sampled(msix_func));
 
 endmodule
 

@@ -1,7 +1,8 @@
 module cm_txa_chk #(
     parameter MAX_BEATS = 8,
     parameter PORTS = 5,
-    parameter EXP = 2
+    parameter EXP = 2,
+    parameter PST = 3
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -27,7 +28,9 @@ module cm_txa_chk #(
     input logic                 cur_active_q,
     input logic                 cur_started_q,
     input logic                 cur_done,
-    input logic                 open
+    input logic                 open,
+    input logic                 merge_locked_q,
+    input logic [          1:0] merge_index_q
 );
 
   // TX PACKET STATE
@@ -100,9 +103,11 @@ module cm_txa_chk #(
         end
       end
 
+      // The posted port loses a first beat not yet taken when its producer
+      // withdraws it.
       a_in_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          in_valid[p] && !in_ready[p] |=> in_valid[p] && $stable(
+          in_valid[p] && !in_ready[p] && (p != PST || inside_q) |=> in_valid[p] && $stable(
           in_sop[p]
       ) && $stable(
           in_eop[p]
@@ -110,6 +115,17 @@ module cm_txa_chk #(
           in_data[128*p+:128]
       ))
       else $error("cm_txa: producer %0d withdrew or changed a beat", p);
+
+      a_in_first_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          in_valid[p] && !in_ready[p] && !inside_q |=> !in_valid[p] || $stable(
+          in_sop[p]
+      ) && $stable(
+          in_eop[p]
+      ) && $stable(
+          in_data[128*p+:128]
+      ))
+      else $error("cm_txa: producer %0d changed a first beat before it was taken", p);
 
       a_in_sop :
       assert property (@(posedge clk) disable iff (!rst_n) in_valid[p] |-> (in_sop[p] == !inside_q))
@@ -135,9 +151,11 @@ module cm_txa_chk #(
         end
       end
 
+      // The ring engine (0) and MSI-X (1) may withdraw a first beat not yet
+      // taken. Invalidate completions (2) are never withdrawn.
       a_posted_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          posted_valid[p] && !posted_ready[p] |=> posted_valid[p] && $stable(
+          posted_valid[p] && !posted_ready[p] && (p == 2 || inside_q) |=> posted_valid[p] && $stable(
           posted_sop[p]
       ) && $stable(
           posted_eop[p]
@@ -145,6 +163,24 @@ module cm_txa_chk #(
           posted_data[128*p+:128]
       ))
       else $error("cm_txa: posted producer %0d withdrew or changed a beat", p);
+
+      a_posted_first_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          posted_valid[p] && !posted_ready[p] && !inside_q |=> !posted_valid[p] || $stable(
+          posted_sop[p]
+      ) && $stable(
+          posted_eop[p]
+      ) && $stable(
+          posted_data[128*p+:128]
+      ))
+      else $error("cm_txa: posted producer %0d changed a first beat before it was taken", p);
+
+      // A withdrawn first beat leaves the merge free for the other producers.
+      a_posted_withdraw_unlocks :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          posted_valid[p] && !posted_ready[p] && !inside_q ##1 !posted_valid[p] |=>
+          !(merge_locked_q && merge_index_q == p))
+      else $error("cm_txa: posted merge still held by producer %0d after it withdrew", p);
 
       a_posted_sop :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -209,5 +245,7 @@ bind cm_txa cm_txa_chk #(
     .cur_active_q(cur_active_q),
     .cur_started_q(cur_started_q),
     .cur_done(cur_done),
-    .open(open)
+    .open(open),
+    .merge_locked_q(u_pmux.locked_q),
+    .merge_index_q(u_pmux.lock_index_q)
 );

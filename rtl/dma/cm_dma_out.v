@@ -105,8 +105,11 @@ module cm_dma_out (
   assign wb_accept  = wb_valid && !stage_valid && (held <= DEPTH - 2);
 
   // HEAD
-  // A write that has started on the port is sent whole, whatever drops it
-  // afterwards, because valid must stay up until it is taken.
+  // A write whose first beat is offered but not yet taken is withdrawn, and
+  // dropped like a queued one, in the cycle after a drop condition appears.
+  // The withdrawal is registered, because the valid feeds the ready of every
+  // posted producer through the merge. Once its first beat is taken a write
+  // is sent whole.
   wire [1:0] head = rd_ptr_q;
   wire head_wb = is_wb_q[head];
   wire [4:0] head_ring = ring_q[head];
@@ -114,10 +117,12 @@ module cm_dma_out (
                    (head_wb ? kill_wb[head_ring] :
                     (kill_data[head_ring] || (numbered_q[head] ? ats_off[head_ring] : !ats_off[head_ring])));
   wire head_valid = (count_q != 3'd0);
+  reg withdraw_q;
+  wire first_offered = active_q && (beat_q == 3'd0);
   wire start = !active_q && head_valid && !head_kill;
-  wire drop = !active_q && head_valid && head_kill;
+  wire drop = (!active_q && head_valid && head_kill) || withdraw_q;
   wire last_beat = send_wb_q ? (beat_q == WB_LAST) : (beat_q == DATA_LAST);
-  wire beat_go = active_q && txa_dma_ready;
+  wire beat_go = dma_txa_valid && txa_dma_ready;
   wire take = beat_go && last_beat;
   wire pop = drop || take;
   wire push = stage_valid || wb_accept;
@@ -195,11 +200,21 @@ module cm_dma_out (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      withdraw_q <= 1'b0;
+    end else begin
+      withdraw_q <= first_offered && !withdraw_q && !beat_go && head_kill;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       active_q <= 1'b0;
       beat_q   <= 3'd0;
     end else if (start) begin
       active_q <= 1'b1;
       beat_q   <= 3'd0;
+    end else if (withdraw_q) begin
+      active_q <= 1'b0;
     end else if (beat_go) begin
       beat_q <= beat_q + 3'd1;
       if (last_beat) begin
@@ -229,7 +244,7 @@ module cm_dma_out (
   end
 
   assign send_ring     = send_ring_q;
-  assign dma_txa_valid = active_q;
+  assign dma_txa_valid = active_q && !withdraw_q;
   assign dma_txa_sop   = (beat_q == 3'd0);
   assign dma_txa_eop   = last_beat;
 

@@ -141,7 +141,15 @@ module cm_msix (
   reg [127:0] out_beat_q;
   reg [31:0] out_data_q;
 
-  wire out_take = out_valid_q && txa_msix_ready;
+  // A descriptor not yet taken is withdrawn in the cycle after its vector may
+  // no longer be sent. The check is registered because the valid feeds the
+  // ready of every posted producer through the merge. The pending bit stays
+  // set, so the message is built again once the vector is allowed.
+  reg out_blocked_q;
+  wire out_allowed = |(out_hot_q & ~table_mask_q & allow_vec);
+  wire out_withdraw = out_valid_q && !out_payload_q && out_blocked_q;
+  wire out_valid = out_valid_q && !out_withdraw;
+  wire out_take = out_valid && txa_msix_ready;
   wire out_done = out_take && out_payload_q;
   wire [NV-1:0] done_hot = out_done ? out_hot_q : {NV{1'b0}};
 
@@ -235,6 +243,15 @@ module cm_msix (
     descriptor[CM_PD_ADDR_LO+:64] = pick_addr;
   end
 
+  // A message built in this cycle was allowed in it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_blocked_q <= 1'b0;
+    end else begin
+      out_blocked_q <= !build && !out_allowed;
+    end
+  end
+
   // MESSAGE BEATS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,7 +268,7 @@ module cm_msix (
       out_hot_q     <= pick_hot_q;
       out_beat_q    <= descriptor;
       out_data_q    <= pick_data;
-    end else if (out_done) begin
+    end else if (out_done || out_withdraw) begin
       out_valid_q   <= 1'b0;
       out_payload_q <= 1'b0;
       out_hot_q     <= {NV{1'b0}};
@@ -262,8 +279,8 @@ module cm_msix (
   end
 
   // FLR PROGRESS
-  // A message already offered to the arbiter cannot be withdrawn, so the FLR
-  // of its function waits until the arbiter takes it.
+  // FLR withdraws a descriptor not yet taken, but a message whose descriptor
+  // was taken must finish, so the FLR of its function waits for its last beat.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msix_flr_done <= {NF{1'b0}};
@@ -274,7 +291,7 @@ module cm_msix (
     end
   end
 
-  assign msix_txa_valid = out_valid_q;
+  assign msix_txa_valid = out_valid;
   assign msix_txa_sop   = !out_payload_q;
   assign msix_txa_eop   = out_payload_q;
   assign msix_txa_data  = out_beat_q;

@@ -24,8 +24,11 @@ module cm_txa_pmux (
   // LOCK
   // A producer keeps the port from the cycle its first beat is offered to its
   // last beat, so TLPs never interleave in the posted queue and an offered
-  // beat stays on the port until it is taken.
+  // beat stays on the port until it is taken. A producer that withdraws a
+  // first beat not yet taken gives the lock up, and the pick runs again in
+  // the next cycle.
   reg           locked_q;
+  reg           started_q;  // a beat of the locked TLP was taken
   reg     [1:0] lock_index_q;
   reg     [1:0] last_index_q;
 
@@ -53,6 +56,7 @@ module cm_txa_pmux (
   wire [1:0] select = locked_q ? lock_index_q : pick;
   wire       select_valid = locked_q ? in_valid[lock_index_q] : pick_found;
   wire       accept = select_valid && out_ready;
+  wire       withdrawn = locked_q && !started_q && !in_valid[lock_index_q];
 
   // BEATS STRAIGHT THROUGH
   assign out_valid = select_valid;
@@ -71,14 +75,21 @@ module cm_txa_pmux (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       locked_q     <= 1'b0;
+      started_q    <= 1'b0;
       lock_index_q <= 2'd0;
       last_index_q <= PRODUCERS[1:0] - 2'd1;
     end else if (accept && out_eop) begin
       locked_q     <= 1'b0;
+      started_q    <= 1'b0;
       last_index_q <= select;
+    end else if (withdrawn) begin
+      locked_q <= 1'b0;
     end else if (select_valid) begin
       locked_q     <= 1'b1;
       lock_index_q <= select;
+      if (accept) begin
+        started_q <= 1'b1;
+      end
     end
   end
 

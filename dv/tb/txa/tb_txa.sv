@@ -155,6 +155,7 @@ module tb_txa;
   int            beat_pct;
   int            expired_pct;
   int            burst_gap;
+  int            withdraw_pct;
   bit            with_resets;
   bit            stream;
   bit            tight;
@@ -215,6 +216,7 @@ module tb_txa;
   int            n_resets;
   int            n_reset_checks;
   int            n_stream_cycles;
+  int            n_withdrawn;
   int            max_passed;
   longint        last_tx_cycle;
 
@@ -670,6 +672,7 @@ module tb_txa;
   // MAIN CYCLE
   bit [PORTS-1:0] taken;
   bit             tx_fire;
+  bit             withdrew;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -734,7 +737,21 @@ module tb_txa;
       end
       if (taken[PST] && p_sop[PST]) posted_taken++;
 
+      // The ring engine may withdraw a posted first beat not yet taken. It
+      // never appears, and the port is idle for a cycle.
+      withdrew = withdraw_pct > 0 && p_valid[PST] && !taken[PST] && p_beat[PST] == 0 &&
+          chance(withdraw_pct);
+      if (withdrew) begin
+        p_cur[PST] = null;
+        p_valid[PST] <= 1'b0;
+        p_sop[PST]   <= 1'bx;
+        p_eop[PST]   <= 1'bx;
+        p_data[PST]  <= 'x;
+        n_withdrawn++;
+      end
+
       for (int p = 0; p < PORTS; p++) begin
+        if (p == PST && withdrew) continue;
         if (!(p_valid[p] && !taken[p])) begin
           if (p_cur[p] == null && (first_after_reset || (generating && burst_ok(
                   p
@@ -825,6 +842,11 @@ module tb_txa;
         rate_pct = '{60, 100, 60, 40, 20};
         ready_pct = 60;
       end
+      "withdraw": begin
+        tight = 1;
+        withdraw_pct = 20;
+        rate_pct = '{30, 30, 60, 20, 3};
+      end
       "stream": begin
         stream = 1;
         ready_pct = 100;
@@ -888,6 +910,10 @@ module tb_txa;
              test, max_passed, n_resets, n_reset_checks);
     if (stream)
       $display("tb_txa %s: %0d saturated cycles all carried a beat", test, n_stream_cycles);
+    if (withdraw_pct > 0) begin
+      $display("tb_txa %s: %0d posted first beats withdrawn", test, n_withdrawn);
+      if (n_withdrawn == 0) fail("no posted first beat was withdrawn");
+    end
     if (n_tlp[RXD] == 0 || n_tlp[HRT] == 0 || n_tlp[PST] == 0 || n_tlp[NPR] == 0 ||
         n_tlp[EXP] == 0) begin
       fail("a port sent nothing");

@@ -37,3 +37,13 @@ TESTS += pmux_busy
 pmux_busy.files := $(PMUX_FILES)
 pmux_busy.top := tb_txa_pmux
 pmux_busy.args := +TEST=busy
+
+TESTS += pmux_withdraw
+pmux_withdraw.files := $(PMUX_FILES)
+pmux_withdraw.top := tb_txa_pmux
+pmux_withdraw.args := +TEST=withdraw
+
+TESTS += txa_withdraw
+txa_withdraw.files := $(TXA_FILES)
+txa_withdraw.top := tb_txa
+txa_withdraw.args := +TEST=withdraw +CYCLES=20000
