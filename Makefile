@@ -65,3 +65,4 @@ clean:
 	rm -rf $(BUILD)
 include dv/model/model.mk
 include dv/verilator.mk
+include dv/formal/formal.mk

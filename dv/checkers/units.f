@@ -9,3 +9,4 @@ cm_txa_chk.sv
 cm_dma_chk.sv
 cm_msix_chk.sv
 cm_atc_chk.sv
+cm_formal_sva.sv

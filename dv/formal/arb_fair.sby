@@ -1,0 +1,16 @@
+[options]
+timeout 600
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . cm_txa_arb.v arb_fair.sv --top prove_arb_fair
+prep -top prove_arb_fair
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+../../rtl/txa/cm_txa_arb.v
+arb_fair.sv

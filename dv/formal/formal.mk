@@ -1,0 +1,44 @@
+# FORMAL PROOFS
+# One SymbiYosys job per .sby file. A proof passes only when sby reports PASS,
+# so a failed, undecided or timed-out proof fails the target.
+SBY := sby
+FORMAL_PROOFS := fifo_order pmux_whole arb_fair pool_take errq_kept txa_order
+FORMAL_BUILD = $(BUILD)/formal
+
+.PHONY: formal formal-faults
+
+ci: formal
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%: dv/formal/%.sby
+	@mkdir -p $(FORMAL_BUILD)
+	@cd dv/formal && if $(SBY) -f -d $(FORMAL_BUILD)/$* $*.sby >$(FORMAL_BUILD)/$*.log 2>&1; \
+	  then grep -h 'summary: Elapsed clock\|DONE' $(FORMAL_BUILD)/$*.log | sed 's/^SBY [0-9:]* //'; \
+	  else tail -n 20 $(FORMAL_BUILD)/$*.log; echo "formal: $* did not pass"; exit 1; fi
+
+# FAULTS
+# Each proof must fail on a copy of the RTL with one deliberate fault. A fault
+# names a file under rtl and a sed expression for it, and the copy is made in
+# the build folder.
+FAULT_fifo_order := lib/cm_fifo.v s/do_push = push && !full;/do_push = push;/
+FAULT_pmux_whole := txa/cm_txa_pmux.v s/select = locked_q ? lock_index_q : pick;/select = pick;/
+FAULT_arb_fair := txa/cm_txa_arb.v s/rr_q <= grant_port;/rr_q <= rr_q;/
+FAULT_pool_take := pool/cm_pool_take.v s/(level_s2 < {6.d0, words_s2}) ? level_s2\[4:0\] : //
+FAULT_errq_kept := ctl/cm_ctl_errq.v s/pend_set\[pend_row\*CM_NERR_TYPES+{3.b000, cand_type}\] = 1.b1;/pend_set = pend_set;/
+FAULT_txa_order := txa/cm_txa.v s/posted_done = posted_ahead\[SNAP_W-1\] ||/posted_done = 1 ||/
+
+formal-faults: $(addprefix formal-fault-,$(FORMAL_PROOFS))
+
+formal-fault-%: dv/formal/%.sby
+	@rm -rf $(FORMAL_BUILD)/fault-$* && mkdir -p $(FORMAL_BUILD)/fault-$*
+	@cp -r rtl $(FORMAL_BUILD)/fault-$*/rtl
+	@sed -i '$(wordlist 2,$(words $(FAULT_$*)),$(FAULT_$*))' $(FORMAL_BUILD)/fault-$*/rtl/$(word 1,$(FAULT_$*))
+	@! cmp -s rtl/$(word 1,$(FAULT_$*)) $(FORMAL_BUILD)/fault-$*/rtl/$(word 1,$(FAULT_$*)) || \
+	  (echo "formal: fault for $* does not apply"; exit 1)
+	@sed 's#^\.\./\.\./rtl/#$(FORMAL_BUILD)/fault-$*/rtl/#' dv/formal/$*.sby >$(FORMAL_BUILD)/fault-$*/job.sby
+	@cd dv/formal && $(SBY) -f -d $(FORMAL_BUILD)/fault-$*/run $(FORMAL_BUILD)/fault-$*/job.sby \
+	  >$(FORMAL_BUILD)/fault-$*/run.log 2>&1; rc=$$?; \
+	  grep -h 'failed assertion' $(FORMAL_BUILD)/fault-$*/run.log | sed 's/^SBY [0-9:]* //'; \
+	  if [ $$rc -eq 2 ]; then echo "formal: $* fails on its fault, as it must"; \
+	  else echo "formal: $* did not fail on its fault (sby exit $$rc)"; exit 1; fi
