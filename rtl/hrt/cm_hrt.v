@@ -148,6 +148,8 @@ module cm_hrt (
   reg [NF-1:0] want_q;  // request pushed last cycle, not yet in claimed_q
   reg [3:0] want_words_q;
   reg [CLAIM_W-1:0] claimed_next[0:NF-1];
+  reg [LW-1:0] held_stay[0:NF-1];
+  reg [LW-1:0] held_up[0:NF-1];
   reg [NF-1:0] above_q;  // pool level above claimed_q
   reg [NF-1:0] avail;  // pool holds words that no request has claimed yet
   reg [NF-1:0] wake_ok;
@@ -375,6 +377,16 @@ module cm_hrt (
   reg  [   3:0] release2_words_q;
   wire [NF-1:0] release_dec = release2_q ? one << release2_func_q : {NF{1'b0}};
 
+  // The allocation decides late in the cycle, so both outcomes of the held
+  // count are formed ahead of it and it only selects one.
+  always @(*) begin
+    for (f = 0; f < NF; f = f + 1) begin
+      held_stay[f] = held_q[f] - {{(LW - 1) {1'b0}}, pick_dec[f]} - {{(LW - 1) {1'b0}}, lane_dec[f]};
+      held_up[f] = held_q[f] + {{(LW - 1) {1'b0}}, 1'b1} - {{(LW - 1) {1'b0}}, pick_dec[f]} -
+          {{(LW - 1) {1'b0}}, lane_dec[f]};
+    end
+  end
+
   always @(*) begin
     for (f = 0; f < NF; f = f + 1) begin
       claimed_next[f] = claimed_q[f] +
@@ -404,8 +416,7 @@ module cm_hrt (
       hrt_pool_act_func  <= 6'd0;
     end else begin
       for (f = 0; f < NF; f = f + 1) begin
-        held_q[f] <= held_q[f] + {{(LW - 1) {1'b0}}, alloc_dec[f]} -
-            {{(LW - 1) {1'b0}}, pick_dec[f]} - {{(LW - 1) {1'b0}}, lane_dec[f]};
+        held_q[f] <= alloc_dec[f] ? held_up[f] : held_stay[f];
         inside_q[f] <= inside_q[f] + {{(INSIDE_W - 1) {1'b0}}, rxd_dec[f]} -
             {{(INSIDE_W - 1) {1'b0}}, done_dec[f]} - {{(INSIDE_W - 1) {1'b0}}, exp_done_dec[f]};
         claimed_q[f] <= claimed_next[f];
