@@ -21,6 +21,7 @@ module tb_sfe;
   localparam int W_CLEAN = 1;
   localparam int W_FAILED = 2;
   localparam int W_ABANDONED = 3;
+  localparam int W_LOST = 4;  // not yet released at a reset
 
   // CLOCK AND RESET
   logic   clk = 0;
@@ -241,6 +242,7 @@ module tb_sfe;
   longint ref_fail_cycle[NSRC];  // latest failing sample
   longint ref_fail_index[NSRC];  // its sample number
   int ref_clean[NSRC];
+  int ref_lost[NSRC];  // healthy windows lost to a reset
 
   typedef struct {
     int state;
@@ -283,6 +285,18 @@ module tb_sfe;
   function automatic void ref_reset();
     for (int s = 0; s < NSRC; s++) begin
       ref_close_open(s, cycle);
+
+      // A reset empties the block buffers and the conditioner and clears
+      // SRC_DROPS. A healthy window not yet released is lost and counted nowhere.
+      for (int k = 0; k < cand[s].size(); k++)
+      if (!cand[s][k].matched && cand[s][k].status != W_LOST) begin
+        if (cand[s][k].status == W_CLEAN) begin
+          ref_clean[s]--;
+          ref_lost[s]++;
+        end
+        cand[s][k].status = W_LOST;
+      end
+
       ref_pos[s] = 0;
       ref_run[s] = 0;
       ref_apt_count[s] = 0;
@@ -440,6 +454,10 @@ module tb_sfe;
     end
     cand[s][found].matched = 1;
     match_by_take[s][d.ordinal] = found;
+    if (cand[s][found].status == W_LOST) begin
+      $error("source %0d: window %0d from before the reset handed over after it", s, found);
+      return;
+    end
     if (!flagged) begin
       if (cand[s][found].status != W_CLEAN)
         $error(
@@ -1018,10 +1036,11 @@ module tb_sfe;
         test_name, cycle, blocks_taken, reg_checks, latency_checks, max_state_lag);
     for (int s = 0; s < NSRC; s++)
     $display(
-        "SUMMARY source %0d: %0d windows matched the model, %0d quarantined windows dropped",
+        "SUMMARY source %0d: %0d windows matched the model, %0d quarantined windows dropped, %0d healthy windows lost to a reset",
         s,
         delivered_clean[s],
-        delivered_flagged[s]
+        delivered_flagged[s],
+        ref_lost[s]
     );
     $finish;
   end
