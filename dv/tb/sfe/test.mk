@@ -21,3 +21,12 @@ sfe_cutoffs.top := tb_sfe
 sfe_cutoffs.args := +TEST=cutoffs
 sfe_cutoffs.pre := python3 $(ROOT)/dv/scripts/gen_health_cutoffs.py --check $(ROOT)/rtl/include/cm_health.vh && $(SFE_PRE)
 sfe_cutoffs.post := $(SFE_POST)
+
+# On this seed the reset catches a healthy window inside the conditioner
+TESTS += sfe_reset_s3
+sfe_reset_s3.files := rtl/sfe.f dv/tb/sfe/tb.f
+sfe_reset_s3.top := tb_sfe
+sfe_reset_s3.seed := 3
+sfe_reset_s3.args := +TEST=reset
+sfe_reset_s3.pre := $(SFE_PRE)
+sfe_reset_s3.post := $(SFE_POST)
