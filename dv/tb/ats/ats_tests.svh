@@ -764,3 +764,246 @@ task automatic test_ats_random();
   check(agent.crossings > 0, "ats_random: no ring crossed a page");
   atc_counters(-1);
 endtask
+
+// WITHDRAWN WRITES AND MESSAGES
+// Posted credits are held until the posted port of the TX arbiter is full.
+// That port holds at most 9 beats, so once a function's ring writes or
+// messages may no longer go, only those of its TLPs that arrive within the
+// first 9 beats of posted TLPs after the event were taken before it. The
+// ports inside the block are only looked at to time the event.
+localparam int POSTED_PORT_BEATS = 9;
+
+function automatic int log_beats(cm_host_write w);
+  return 1 + (w.payload.size() + 3) / 4;
+endfunction
+
+function automatic bit dma_offers(int f);
+  return u_cm_top.dma_txa_valid && !u_cm_top.txa_dma_ready && u_cm_top.dma_txa_sop &&
+      u_cm_top.dma_txa_data[CM_PD_FUNC_LO+:6] == f &&
+      u_cm_top.dma_txa_data[CM_PD_AT_LO+:2] == CM_AT_TRANSLATED;
+endfunction
+
+// The VF whose message waits on the MSI-X port, or -1
+function automatic int msix_offer_func();
+  if (!(u_cm_top.msix_txa_valid && !u_cm_top.txa_msix_ready && u_cm_top.msix_txa_sop)) return -1;
+  if (u_cm_top.msix_txa_data[CM_PD_FUNC_LO+:6] == 0) return -1;
+  return int'(u_cm_top.msix_txa_data[CM_PD_FUNC_LO+:6]);
+endfunction
+
+// Posted TLPs of function f logged from index mark on must each start within
+// the posted port's beats. Returns how many there were.
+function automatic int late_tlps(int f, int mark, bit translated_only, string what);
+  int beats = 0;
+  int count = 0;
+  for (int i = mark; i < host.log.size(); i++) begin
+    cm_host_write w = host.log[i];
+    if (w.func == f && (!translated_only || w.at == CM_AT_TRANSLATED)) begin
+      count++;
+      check(beats + 1 <= POSTED_PORT_BEATS, $sformatf(
+            "%s: %s TLP of VF %0d to %h after %0d beats of later posted TLPs",
+            what,
+            w.at == CM_AT_TRANSLATED ? "translated" : "untranslated",
+            f,
+            w.addr,
+            beats
+            ));
+    end
+    beats += log_beats(w);
+  end
+  return count;
+endfunction
+
+typedef enum int {
+  OFFER_TRANSLATED,
+  OFFER_MESSAGE
+} offer_e;
+
+// The function whose wanted TLP waits on its port: a translated write of f,
+// or a message of any VF
+function automatic int offer_func(int f, offer_e kind);
+  if (kind == OFFER_MESSAGE) return msix_offer_func();
+  return dma_offers(f) ? f : -1;
+endfunction
+
+// Holds posted credits at a random point of the traffic and waits until the
+// wanted producer offers a first beat that the full posted port does not
+// take. Returns the function of that TLP, or -1.
+task automatic hold_until(int f, offer_e kind, string what, output int found);
+  longint start;
+  int steady = 0;
+  int last = -1;
+  repeat ($urandom_range(900, 20)) @(posedge clk);
+  posted_held = 1;
+  wait_posted_blocked(what);
+  start = vif.cycle;
+  while (steady < 16 && vif.cycle < start + 8000) begin
+    int now;
+    @(posedge clk);
+    now = offer_func(f, kind);
+    steady = (now >= 0 && now == last) ? steady + 1 : 0;
+    last = now;
+  end
+  found = steady >= 16 ? last : -1;
+endtask
+
+// ATS_WITHDRAW
+// ATS enable of a VF falls while its translated ring write waits on the ring
+// engine's port behind held posted credits. The write is dropped, so no
+// translated write of the VF may follow the ones already taken. A few falls
+// come with no such write offered.
+task automatic test_ats_withdraw();
+  int f = 3;
+  int attempts = 0;
+  int trials = 0;
+  int offered = 0;
+  int late = 0;
+  bit [31:0] value;
+  ring_credits();
+  ctrl.credit_init[CRED_PH] = 4;
+  ctrl.credit_init[CRED_PD] = 256;
+  boot(16'h0500);
+  agent.latency_min = 20;
+  agent.latency_max = 200;
+  fork
+    hold_posted_loop();
+  join_none
+  wait_healthy(20000);
+  ats_ring(f, 8, 1);
+  fork
+    ring[f].run(vif.cycle + 10000000);
+  join_none
+  wait_entries(f, 16, 60000, "ats_withdraw start");
+
+  while (attempts < 60 && offered < 6) begin
+    string what;
+    int mark;
+    int found;
+    bit hit;
+    attempts++;
+    hold_until(f, OFFER_TRANSLATED, "ats_withdraw", found);
+    hit = found == f;
+    if (!hit && trials - offered >= 2) begin
+      release_posted();
+      continue;
+    end
+    trials++;
+    if (hit) offered++;
+    what = $sformatf("ats_withdraw fall %0d (%s)", trials, hit ? "write offered" : "none offered");
+
+    mark = host.log.size();
+    vif.ats_en[f] = 1'b0;
+    repeat (50) @(posedge clk);
+    release_posted();
+    wait_entries(f, host.ring[f].entries + 4, 60000, what);
+    late += late_tlps(f, mark, 1, what);
+
+    // The ring restarts with ATS on once nothing of it is in flight
+    ring[f].disable_ring();
+    repeat (agent.grace + ring[f].gap_max) @(posedge clk);
+    vif.ats_en[f] = 1'b1;
+    ring[f].setup(8, 1);
+    ring[f].enable();
+    fork
+      ring[f].run(vif.cycle + 10000000);
+    join_none
+    // Translations of the first pages are in place before the next hold, so
+    // that no write-back taken before a fall reports a translation wait
+    wait_entries(f, 24, 60000, $sformatf("%s, after the restart", what));
+  end
+  $display("ats_withdraw: %0d falls, %0d with a write offered, %0d translated writes after them",
+           trials, offered, late);
+  check(offered >= 6, $sformatf(
+        "ats_withdraw: a translated write was offered at only %0d of %0d holds", offered, attempts
+        ));
+  quiesce(30000);
+  read_reg(f, CM_RING_DISCARDS, value);
+  $display("ats_withdraw: RING_DISCARDS %0d", value);
+  atc_counters(0);
+endtask
+
+// ATS_MASTER_OFF
+// Bus mastering of a VF goes off while its MSI-X message waits on the MSI-X
+// port behind held posted credits. The message is withdrawn, keeps its
+// pending bit and is sent once bus mastering returns. The vector is masked
+// while the posted port fills and unmasked once the ring engine waits on it,
+// so that the message is built when the port cannot take it.
+function automatic bit dma_blocked();
+  return u_cm_top.dma_txa_valid && !u_cm_top.txa_dma_ready;
+endfunction
+
+task automatic test_ats_master_off();
+  int f = 4;
+  int attempts = 0;
+  int offered = 0;
+  bit [31:0] value;
+  ring_credits();
+  ctrl.credit_init[CRED_PH] = 4;
+  ctrl.credit_init[CRED_PD] = 256;
+  boot(16'h0600);
+  agent.latency_min = 20;
+  agent.latency_max = 200;
+  fork
+    hold_posted_loop();
+  join_none
+  wait_healthy(20000);
+  ats_ring(f, 8, 1);
+  ring[2].program_msix();
+  ring[2].setup(8, 2);
+  vif.msix_en[2] = 1'b1;
+  ring[2].enable();
+  fork
+    ring[f].run(vif.cycle + 10000000);
+    ring[2].run(vif.cycle + 10000000);
+  join_none
+  wait_entries(f, 16, 60000, "ats_master_off start");
+
+  while (attempts < 20 && offered < 6) begin
+    string what;
+    int mark;
+    int steady = 0;
+    longint start;
+    longint sent_before;
+    attempts++;
+    what = $sformatf("ats_master_off hold %0d", attempts);
+    ring[f].set_mask(0, 1);
+    wait_entries(f, host.ring[f].entries + 2, 60000, what);
+    posted_held = 1;
+    wait_posted_blocked(what);
+    start = vif.cycle;
+    while (steady < 16 && vif.cycle < start + 8000) begin
+      @(posedge clk);
+      steady = dma_blocked() ? steady + 1 : 0;
+    end
+    ring[f].set_mask(0, 0);
+    steady = 0;
+    start  = vif.cycle;
+    while (steady < 16 && vif.cycle < start + 2000) begin
+      @(posedge clk);
+      steady = msix_offer_func() == f ? steady + 1 : 0;
+    end
+    if (steady < 16) begin
+      release_posted();
+      continue;
+    end
+    offered++;
+
+    mark = host.log.size();
+    vif.bus_master_en[f] = 1'b0;
+    repeat (50) @(posedge clk);
+    release_posted();
+    repeat (2000) @(posedge clk);
+    void'(late_tlps(f, mark, 0, what));
+    read_reg(f, CM_PBA_LO, value);
+    check(value[0], $sformatf(
+          "%s: vector 0 not pending after its message was withdrawn (PBA %h)", what, value));
+    sent_before = host.msix[f].messages[0];
+    vif.bus_master_en[f] = 1'b1;
+    wait_messages(f, 0, sent_before + 1, 2000, what);
+    wait_entries(f, host.ring[f].entries + 4, 60000, what);
+  end
+  $display("ats_master_off: a message offered at %0d of %0d holds", offered, attempts);
+  check(offered >= 6, $sformatf(
+        "ats_master_off: a message was offered at only %0d of %0d holds", offered, attempts));
+  quiesce(30000);
+  atc_counters(0);
+endtask

@@ -87,3 +87,17 @@ ats_random_s3.seed := 3
 ats_random_s3.random_init := cm_top
 ats_random_s3.args := +TEST=ats_random +RUN_CYCLES=300000 +MAX_CYCLES=500000
 ats_random_s3.post := $(ATS_CHECK) --min-blocks 400
+
+TESTS += ats_withdraw
+ats_withdraw.files := $(ATS_FILES)
+ats_withdraw.top := tb_top
+ats_withdraw.seed := 70
+ats_withdraw.args := +TEST=ats_withdraw +MAX_CYCLES=1500000
+ats_withdraw.post := $(ATS_CHECK) --min-blocks 100
+
+TESTS += ats_master_off
+ats_master_off.files := $(ATS_FILES)
+ats_master_off.top := tb_top
+ats_master_off.seed := 71
+ats_master_off.args := +TEST=ats_master_off +MAX_CYCLES=600000
+ats_master_off.post := $(ATS_CHECK) --min-blocks 100

@@ -12,6 +12,11 @@ int test_errors;
 bit traffic_on;
 bit flr_expected[CM_NFUNC];
 bit own_err_loop;  // the bench takes error records itself
+bit credits_at_boot;  // boot draws the credit limits
+bit credits_drawn;
+bit own_source_reads;  // the tests judge SRC_STATE themselves
+bit plain_flr;  // no fences or pool cuts around an FLR
+bit exact_ring_stats;  // shutdowns, discards and words checked too
 int expect_fd;
 
 // WATCHDOG
@@ -94,14 +99,18 @@ task automatic apply_reset(int cycles);
 endtask
 
 task automatic boot(bit [15:0] pf);
+  if (credits_at_boot) random_backpressure();
   set_sideband(1, CM_NVF, pf, 16'h0001, 16'h0001);
   start_env();
   apply_reset(20);
   repeat (40) @(posedge clk);
 endtask
 
-// Posted and completion credits both limited, returned after random delays
+// Posted and completion credits both limited, returned after random delays.
+// The design takes the limits at reset, so a second call keeps those drawn.
 task automatic random_backpressure();
+  if (credits_drawn) return;
+  credits_drawn = 1;
   ctrl.random_credits();
   ctrl.credit_inf[CRED_PH] = 0;
   ctrl.credit_inf[CRED_PD] = 0;
@@ -111,6 +120,10 @@ task automatic random_backpressure();
   $display("%s: posted credits %0d header %0d data, tx_ready %0d%%, %s", test_name,
            ctrl.credit_init[CRED_PH], ctrl.credit_init[CRED_PD], ctrl.tx_ready_pct,
            ctrl.credit_text());
+endtask
+
+task automatic ring_credits();
+  random_backpressure();
 endtask
 
 task automatic wait_done(cm_req r, int timeout);
@@ -127,7 +140,9 @@ task automatic wait_idle(int timeout);
 endtask
 
 // Posted credits come back no earlier than a given cycle, so posted TLPs
-// queue inside the block while completions still flow
+// queue inside the block while completions still flow. A bench that holds
+// them its own way defines CM_BENCH_OWN_POSTED_HOLD.
+`ifndef CM_BENCH_OWN_POSTED_HOLD
 bit posted_hold;
 longint posted_hold_until;
 
@@ -150,6 +165,7 @@ task automatic release_posted();
     if (ctrl.returns[i].kind == CRED_PH || ctrl.returns[i].kind == CRED_PD)
       ctrl.returns[i].due = vif.cycle + $urandom_range(ctrl.return_max, ctrl.return_min);
 endtask
+`endif
 
 // EXPECTATION FILE
 task automatic expect_line(string line);
@@ -171,24 +187,25 @@ task automatic read_reg(int f, bit [15:0] off, output bit [31:0] value);
   value = r.first_dw;
 endtask
 
-// The caller judges this read itself and the shared models only its header
-task automatic take_over(cm_req r);
+// The caller judges this read itself and the shared models only its header,
+// and with host_checks also a counter of host traffic
+task automatic take_over(cm_req r, bit host_checks = 0);
   bit [25:0] k;
   while (r.arrival == 0 && !r.dropped) @(negedge clk);
   k = ctrl.key(r.rid, r.tag);
   if (ctrl.outstanding.exists(k) && ctrl.outstanding[k].req == r) begin
     cm_expect e = ctrl.outstanding[k];
-    e.window    = 0;
-    e.reg_mask  = '{0, 0};
-    e.reg_max   = '{-1, -1};
-    e.host_read = '{0, 0};
+    e.window   = 0;
+    e.reg_mask = '{0, 0};
+    e.reg_max  = '{-1, -1};
+    if (!host_checks) e.host_read = '{0, 0};
   end
 endtask
 
-task automatic read_own(int f, bit [15:0] off, output bit [31:0] value);
+task automatic read_own(int f, bit [15:0] off, output bit [31:0] value, input bit host_checks = 0);
   cm_req r;
   guest[f].reg_read(off, 1, r);
-  take_over(r);
+  take_over(r, host_checks);
   wait_done(r, 4000);
   value = r.first_dw;
 endtask
@@ -220,19 +237,27 @@ function automatic int src_state(bit [31:0] states, int s);
   return states[2*s+:2];
 endfunction
 
-task automatic wait_healthy(bit [3:0] mask, int timeout);
+task automatic read_states(output bit [31:0] states);
+  if (own_source_reads) read_own(0, CM_SRC_STATE, states);
+  else read_reg(0, CM_SRC_STATE, states);
+endtask
+
+// Called with one argument, that is the timeout and every source must be healthy
+task automatic wait_healthy(int mask_or_timeout, int timeout = -1);
+  bit [3:0] mask = timeout < 0 ? 4'hF : mask_or_timeout[3:0];
+  int limit = timeout < 0 ? mask_or_timeout : timeout;
   bit [31:0] states;
   longint start = vif.cycle;
   bit healthy = 0;
-  while (!healthy && vif.cycle < start + timeout) begin
-    read_reg(0, CM_SRC_STATE, states);
+  while (!healthy && vif.cycle < start + limit) begin
+    read_states(states);
     healthy = 1;
     for (int s = 0; s < CM_NSRC; s++)
     if (mask[s] && src_state(states, s) != CM_SRC_HEALTHY) healthy = 0;
     if (!healthy) repeat (100) @(posedge clk);
   end
   check(healthy, $sformatf(
-        "sources %b not healthy after %0d cycles (SRC_STATE %h)", mask, timeout, states));
+        "sources %b not healthy after %0d cycles (SRC_STATE %h)", mask, limit, states));
 endtask
 
 task automatic set_sources(bit [3:0] mask, int valid_pct);
@@ -242,12 +267,12 @@ endtask
 task automatic wait_state(int s, int state, int timeout);
   bit [31:0] states;
   longint start = vif.cycle;
-  read_reg(0, CM_SRC_STATE, states);
+  read_states(states);
   while (src_state(
       states, s
   ) != state && vif.cycle < start + timeout) begin
     repeat (50) @(posedge clk);
-    read_reg(0, CM_SRC_STATE, states);
+    read_states(states);
   end
   check(src_state(states, s) == state, $sformatf(
         "source %0d in state %0d after %0d cycles, expected %0d (SRC_STATE %h)",
@@ -327,11 +352,17 @@ task automatic fence(int f);
 endtask
 
 // FLR
-task automatic flr(int f, output longint latency);
+// The latency is inout so that a caller can leave it out, because Verilator
+// refuses a default on an output
+longint flr_latency;
+
+task automatic flr(int f, inout longint latency = flr_latency);
   longint start;
-  fence(f);
-  if (f == 0) cut_pools(0, CM_NVF);
-  else cut_pools(f, f);
+  if (!plain_flr) begin
+    fence(f);
+    if (f == 0) cut_pools(0, CM_NVF);
+    else cut_pools(f, f);
+  end
   ref_model.flr_begin(f);
   vif.flr_req[f] <= 1'b1;
   @(posedge clk);
@@ -343,13 +374,14 @@ task automatic flr(int f, output longint latency);
   latency = vif.cycle - start;
   check(vif.flr_done[f], $sformatf("FLR of function %0d never finished", f));
   check(latency <= 4000, $sformatf("flr_done[%0d] %0d cycles after flr_req", f, latency));
-  fence(f);
+  if (!plain_flr) fence(f);
   flr_expected[f] = 1;
   vif.flr_req[f] <= 1'b0;
   repeat (2) @(posedge clk);
   check(!vif.flr_done[f], $sformatf("flr_done[%0d] still high a cycle after flr_req fell", f));
   flr_expected[f] = 0;
   ref_model.flr_end(f);
+  if (plain_flr) return;
   repeat (16) @(posedge clk);
   guard[f] = 0;
 endtask
@@ -462,7 +494,10 @@ bit [15:0] ring_regs[] = '{
 // Ring counters against the host's counts, with nothing in flight
 task automatic ring_counters(int f);
   bit [31:0] value;
+  bit [31:0] discards;
+  bit [31:0] words;
   cm_ring_state st = host.ring[f];
+  if (exact_ring_stats) foreach (ring_regs[i]) read_reg(f, ring_regs[i], value);
   read_reg(f, CM_RING_ENTRIES, value);
   check(value == st.stat_entries, $sformatf(
         "VF %0d RING_ENTRIES %0d, host received %0d entries", f, value, st.stat_entries));
@@ -475,6 +510,37 @@ task automatic ring_counters(int f);
   read_reg(f, CM_FN_MSGS, value);
   check(value == host.msix[f].total(), $sformatf(
         "VF %0d FN_MSGS %0d, host received %0d messages", f, value, host.msix[f].total()));
+  if (!exact_ring_stats) return;
+
+  read_reg(f, CM_RING_SHUTDOWNS, value);
+  check(value == st.stat_shutdowns, $sformatf(
+        "VF %0d RING_SHUTDOWNS %0d, host saw %0d", f, value, st.stat_shutdowns));
+  read_reg(f, CM_RING_DISCARDS, discards);
+  if (!st.discards_open)
+    check(
+        discards == st.ded_discards, $sformatf(
+        "VF %0d RING_DISCARDS %0d, %0d double-error entries injected", f, discards, st.ded_discards
+        ));
+  else
+    check(discards >= st.ded_discards, $sformatf(
+          "VF %0d RING_DISCARDS %0d, below the %0d double-error entries injected",
+          f,
+          discards,
+          st.ded_discards
+          ));
+
+  // Every granted word left in a window completion or an entry, or was discarded
+  $display("%s: VF %0d %0d entries, %0d write-backs, %0d message requests, %0d discards",
+           test_name, f, st.stat_entries, st.stat_wbs, st.stat_requests, discards);
+  read_reg(f, CM_FN_WORDS, words);
+  check(words == ref_model.words_seen[f] + 16 * (st.stat_entries + discards), $sformatf(
+        "VF %0d FN_WORDS %0d, window words %0d, entries %0d, discards %0d",
+        f,
+        words,
+        ref_model.words_seen[f],
+        st.stat_entries,
+        discards
+        ));
 endtask
 
 // END OF TEST

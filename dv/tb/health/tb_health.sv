@@ -1,6 +1,5 @@
 `timescale 1ns / 1ps
 
-`include "paths.svh"
 `include "health_paths.svh"
 
 // Named after the shared bench so that the fault-injection paths resolve
@@ -34,48 +33,16 @@ module tb_top;
     endfunction
   endclass
 
-  cm_ref_model   ref_model;
-  cm_ctrl_model  ctrl;
-  cm_noise_model noise;
-  cm_host_mem    host;
-  hl_rx_agent    rx_agent;
-  cm_guest       guest          [CM_NFUNC];
-  cm_ring_guest  ring           [CM_NFUNC];
-  string         test_name;
-  longint        max_cycles;
-  int            test_errors;
-  int            expect_fd;
-  bit            err_hold;
-  int            err_stall_pct;
-  bit            traffic_on;
-  int            internal_errors[int];  // func * 8 + type
-  bit            flr_expected   [CM_NFUNC];
+  `include "bench_harness.svh"
 
-  err_record_t   err_log        [       $];
-  cm_req         watched        [       $];  // completion cycle recorded
-  longint        watched_done   [       $];
+  hl_rx_agent  rx_agent;
+  bit          err_hold;
+  int          err_stall_pct;
+  int          internal_errors[int];  // func * 8 + type
 
-  // WATCHDOG
-  initial begin
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
-    wait (vif.cycle >= max_cycles);
-    $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, max_cycles);
-  end
-
-  function automatic void check(bit ok, string message);
-    if (ok) return;
-    test_errors++;
-    $error("[%0d] %s", vif.cycle, message);
-  endfunction
-
-  always @(posedge clk) begin
-    if (vif.rst_n === 1'b1) begin
-      for (int f = 0; f < CM_NFUNC; f++) begin
-        if (vif.flr_done[f] && !vif.flr_req[f] && !flr_expected[f])
-          check(0, $sformatf("flr_done[%0d] high without its request", f));
-      end
-    end
-  end
+  err_record_t err_log        [$];
+  cm_req       watched        [$];  // completion cycle recorded
+  longint      watched_done   [$];
 
   always @(posedge clk) begin
     foreach (watched[i]) if (watched_done[i] == 0 && watched[i].done) watched_done[i] = vif.cycle;
@@ -126,152 +93,14 @@ module tb_top;
     return count;
   endfunction
 
-  // SETUP
-  `include "sideband.svh"
-
-  task automatic start_env();
-    ctrl.silent_sources = noise.silent_mask();
-    ctrl.drive_reset_values();
-    fork
-      ctrl.rx_loop();
-      ctrl.rx_watch();
-      ctrl.tx_loop();
-      ctrl.credit_loop();
-      err_loop();
-      noise.run();
-    join_none
-  endtask
-
-  task automatic apply_reset(int cycles);
-    vif.rst_n <= 1'b0;
-    repeat (cycles) @(posedge clk);
-    vif.rst_n <= 1'b1;
-    @(posedge clk);
-  endtask
-
-  task automatic boot(bit [15:0] pf);
-    set_sideband(1, CM_NVF, pf, 16'h0001, 16'h0001);
-    start_env();
-    apply_reset(20);
-    repeat (40) @(posedge clk);
-  endtask
-
-  // Posted and completion credits both limited, returned after random delays
-  task automatic random_backpressure();
-    ctrl.random_credits();
-    ctrl.credit_inf[CRED_PH] = 0;
-    ctrl.credit_inf[CRED_PD] = 0;
-    ctrl.credit_init[CRED_PH] = $urandom_range(32, 4);
-    ctrl.credit_init[CRED_PD] = $urandom_range(128, 16);
-    ctrl.tx_ready_pct = $urandom_range(95, 70);
-    $display("%s: posted credits %0d header %0d data, tx_ready %0d%%, %s", test_name,
-             ctrl.credit_init[CRED_PH], ctrl.credit_init[CRED_PD], ctrl.tx_ready_pct,
-             ctrl.credit_text());
-  endtask
-
-  task automatic wait_done(cm_req r, int timeout);
-    longint start = vif.cycle;
-    while (!r.done && vif.cycle < start + timeout) @(posedge clk);
-    check(r.done, $sformatf("no completion within %0d cycles for %s", timeout, r.describe()));
-  endtask
-
-  task automatic wait_idle(int timeout);
-    longint start = vif.cycle;
-    while (!ctrl.idle() && vif.cycle < start + timeout) @(posedge clk);
-    check(ctrl.idle(), $sformatf("traffic still in flight %0d cycles after the drain began", timeout
-          ));
-  endtask
-
-  // The test checks this request's payload itself. The shared model then only
-  // checks the completion header and keeps the first payload DW.
-  task automatic take_over(cm_req r);
-    bit [25:0] k;
-    while (r.arrival == 0 && !r.dropped) @(negedge clk);
-    k = ctrl.key(r.rid, r.tag);
-    if (ctrl.outstanding.exists(k) && ctrl.outstanding[k].req == r) begin
-      cm_expect e = ctrl.outstanding[k];
-      e.window   = 0;
-      e.reg_mask = '{0, 0};
-      e.reg_max  = '{-1, -1};
-    end
-  endtask
-
   // REGISTER ACCESS
-  // Counters the models predict are checked by them as well
-  task automatic read_reg(int f, bit [15:0] off, output bit [31:0] value);
-    cm_req r;
-    guest[f].reg_read(off, 1, r);
-    wait_done(r, 4000);
-    value = r.first_dw;
-  endtask
-
+  // Counters of host traffic are still checked by the models
   task automatic peek_reg(int f, bit [15:0] off, output bit [31:0] value);
-    cm_req r;
-    guest[f].reg_read(off, 1, r);
-    take_over(r);
-    wait_done(r, 4000);
-    value = r.first_dw;
-  endtask
-
-  // The controller model picks posted or non-posted at random, so a write
-  // that a later read depends on is sent alone
-  task automatic write_reg(int f, bit [15:0] off, bit [31:0] data);
-    guest[f].reg_write(off, data);
-    while (ctrl.p_queue.size() > 0) @(posedge clk);
-    repeat (4) @(posedge clk);
-  endtask
-
-  function automatic int src_state(bit [31:0] states, int s);
-    return states[2*s+:2];
-  endfunction
-
-  task automatic wait_state(int s, int state, int timeout);
-    bit [31:0] states;
-    longint start = vif.cycle;
-    peek_reg(0, CM_SRC_STATE, states);
-    while (src_state(
-        states, s
-    ) != state && vif.cycle < start + timeout) begin
-      repeat (50) @(posedge clk);
-      peek_reg(0, CM_SRC_STATE, states);
-    end
-    check(src_state(states, s) == state, $sformatf(
-          "source %0d in state %0d after %0d cycles, expected %0d (SRC_STATE %h)",
-          s,
-          src_state(
-              states, s
-          ),
-          timeout,
-          state,
-          states
-          ));
-  endtask
-
-  task automatic wait_healthy(bit [3:0] mask, int timeout);
-    bit [31:0] states;
-    longint start = vif.cycle;
-    bit healthy = 0;
-    while (!healthy && vif.cycle < start + timeout) begin
-      peek_reg(0, CM_SRC_STATE, states);
-      healthy = 1;
-      for (int s = 0; s < CM_NSRC; s++)
-      if (mask[s] && src_state(states, s) != CM_SRC_HEALTHY) healthy = 0;
-      if (!healthy) repeat (100) @(posedge clk);
-    end
-    check(healthy, $sformatf(
-          "sources %b not healthy after %0d cycles (SRC_STATE %h)", mask, timeout, states));
+    read_own(f, off, value, 1);
   endtask
 
   task automatic src_stat(int s, bit [15:0] which, output bit [31:0] value);
     peek_reg(0, CM_SRC_STATS + 16'(16 * s) + which, value);
-  endtask
-
-  task automatic set_sources(bit [3:0] mask, int valid_pct);
-    for (int s = 0; s < CM_NSRC; s++) if (mask[s]) noise.source[s].valid_pct = valid_pct;
-  endtask
-
-  task automatic expect_line(string line);
-    $fdisplay(expect_fd, "%s", line);
   endtask
 
   task automatic window_read(int f, int len, output cm_req r);
@@ -283,9 +112,7 @@ module tb_top;
   // nothing else
   task automatic pf_msix_on();
     ring[0].program_msix();
-    guest[0].reg_write(CM_REGION_MSIX + CM_MSIX_CTRL, 32'h0);
-    while (ctrl.p_queue.size() > 0) @(posedge clk);
-    repeat (4) @(posedge clk);
+    write_reg(0, CM_REGION_MSIX + CM_MSIX_CTRL, 32'h0);
     vif.msix_en[0] = 1'b1;
   endtask
 
@@ -311,68 +138,6 @@ module tb_top;
       automatic int g = f;
       ring[g].run(64'h7FFF_FFFF_FFFF_FFFF);
     join_none
-  endtask
-
-  task automatic wait_entries(int f, longint count, int timeout, string what);
-    longint start = vif.cycle;
-    while (host.ring[f].entries < count && vif.cycle < start + timeout) @(posedge clk);
-    check(host.ring[f].entries >= count, $sformatf(
-          "%s: VF %0d has %0d entries after %0d cycles, %0d expected",
-          what,
-          f,
-          host.ring[f].entries,
-          timeout,
-          count
-          ));
-  endtask
-
-  // Sources go quiet, the rings drain and the last write-backs arrive
-  task automatic quiesce(int timeout);
-    longint start = vif.cycle;
-    longint last_change = vif.cycle;
-    longint seen = host.log.size();
-    traffic_on = 0;
-    foreach (ring[f]) if (ring[f] != null) ring[f].running = 0;
-    for (int s = 0; s < CM_NSRC; s++) noise.source[s].valid_pct = 0;
-    while (vif.cycle < last_change + 3000 && vif.cycle < start + timeout) begin
-      @(posedge clk);
-      if (host.log.size() != seen) begin
-        seen = host.log.size();
-        last_change = vif.cycle;
-      end
-    end
-    check(vif.cycle < start + timeout, $sformatf("ring writes still arriving %0d cycles on", timeout
-          ));
-    wait_idle(8000);
-  endtask
-
-  // POOL FAULTS
-  task automatic pool_flip(int bank, int addr, bit [CM_ECC_W-1:0] mask);
-    case (bank)
-      0: `CM_PATH_POOL_WORD(0, addr) ^= mask;
-      1: `CM_PATH_POOL_WORD(1, addr) ^= mask;
-      2: `CM_PATH_POOL_WORD(2, addr) ^= mask;
-      3: `CM_PATH_POOL_WORD(3, addr) ^= mask;
-      4: `CM_PATH_POOL_WORD(4, addr) ^= mask;
-      5: `CM_PATH_POOL_WORD(5, addr) ^= mask;
-      6: `CM_PATH_POOL_WORD(6, addr) ^= mask;
-      7: `CM_PATH_POOL_WORD(7, addr) ^= mask;
-      default: `CM_PATH_POOL_WORD(8, addr) ^= mask;
-    endcase
-  endtask
-
-  function automatic int pool_addr(int f, int word);
-    return (f % CM_BANK_FUNCS) * CM_POOL_WORDS + word;
-  endfunction
-
-  task automatic wait_level(int f, int words, int timeout);
-    bit [31:0] value = 0;
-    longint start = vif.cycle;
-    while (value < words && vif.cycle < start + timeout) begin
-      read_reg(f, CM_FN_LEVEL, value);
-      repeat (200) @(posedge clk);
-    end
-    check(value >= words, $sformatf("function %0d level %0d, %0d expected", f, value, words));
   endtask
 
   // SOURCE PATTERNS
@@ -458,24 +223,16 @@ module tb_top;
     // Reset falls after time zero so that it is an edge the design sees
     vif.rst_n = 1'b1;
     #1 vif.rst_n = 1'b0;
-    vif.flr_req = '0;
-    vif.bus_master_en = '1;
-    vif.msix_en = '0;
-    vif.msix_fmask = '0;
-    vif.ats_en = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "hl_quarantine";
-    ref_model = new();
-    ctrl = new(vif, ref_model, "entropy.log");
+    own_err_loop     = 1;
+    own_source_reads = 1;
+    build_env(0, "health_expect.txt");
     rx_agent = new();
     ctrl.host_agent = rx_agent;
-    host = ctrl.host_mem;
-    noise = new(vif, "windows.log");
-    expect_fd = $fopen("health_expect.txt", "w");
-    for (int f = 0; f < CM_NFUNC; f++) begin
-      guest[f] = new(ctrl, f);
-      ring[f]  = new(guest[f], host);
-    end
-    set_sideband(1, CM_NVF, 16'h0100, 16'h0001, 16'h0001);
+    ring[0] = new(guest[0], host);
+    fork
+      err_loop();
+    join_none
     $display("test %s", test_name);
 
     case (test_name)
@@ -498,17 +255,7 @@ module tb_top;
     for (int f = 1; f < CM_NFUNC; f++) if (host.ring[f].enable) guest[f].reg_write(CM_RING_CTRL, 0);
     wait_idle(8000);
     set_sources(SRC_ALL, 100);
-    repeat (2 * CM_WINDOW_SAMPLES + 100) @(posedge clk);
-    ctrl.final_checks();
-    noise.close();
-    $fclose(expect_fd);
-    $display(
-        "summary: test %s, %0d cycles, %0d windows logged, %0d error records, %0d checks failed",
-        test_name, vif.cycle, noise.windows_logged, err_log.size(), test_errors);
-    ctrl.summary();
-    if (ctrl.errors + test_errors > 0)
-      $fatal(1, "test %s failed: %0d mismatches", test_name, ctrl.errors + test_errors);
-    $display("test %s passed", test_name);
-    $finish;
+    $display("%s: %0d error records", test_name, err_log.size());
+    finish_test();
   end
 endmodule

@@ -1,96 +1,10 @@
 // COMMON SETUP
-int expect_fd;
-
-task automatic expect_line(string line);
-  $fdisplay(expect_fd, "%s", line);
-endtask
-
-task automatic cut_pools(int first, int last);
-  for (int f = first; f <= last; f++)
-    expect_line($sformatf("CUT %0d %0d %0d", ctrl.epoch, f, vif.cycle));
-endtask
-
-// Posted and completion credits both limited, returned after random delays
-task automatic ring_credits();
-  ctrl.random_credits();
-  ctrl.credit_inf[CRED_PH] = 0;
-  ctrl.credit_inf[CRED_PD] = 0;
-  ctrl.credit_init[CRED_PH] = $urandom_range(32, 4);
-  ctrl.credit_init[CRED_PD] = $urandom_range(128, 16);
-  ctrl.tx_ready_pct = $urandom_range(95, 70);
-  $display("%s: posted credits %0d header %0d data, tx_ready %0d%%, %s", test_name,
-           ctrl.credit_init[CRED_PH], ctrl.credit_init[CRED_PD], ctrl.tx_ready_pct,
-           ctrl.credit_text());
-endtask
-
-task automatic boot(bit [15:0] pf);
-  set_sideband(1, CM_NVF, pf, 16'h0001, 16'h0001);
-  start_env();
-  apply_reset(20);
-  repeat (40) @(posedge clk);
-endtask
-
-task automatic wait_entries(int f, longint count, int timeout, string what);
-  longint start = vif.cycle;
-  while (host.ring[f].entries < count && vif.cycle < start + timeout) @(posedge clk);
-  check(host.ring[f].entries >= count, $sformatf(
-        "%s: VF %0d has %0d entries after %0d cycles, %0d expected",
-        what,
-        f,
-        host.ring[f].entries,
-        timeout,
-        count
-        ));
-endtask
-
-task automatic wait_messages(int f, int v, longint count, int timeout, string what);
-  longint start = vif.cycle;
-  while (host.msix[f].messages[v] < count && vif.cycle < start + timeout) @(posedge clk);
-  check(host.msix[f].messages[v] >= count, $sformatf(
-        "%s: function %0d vector %0d has %0d messages after %0d cycles, %0d expected",
-        what,
-        f,
-        v,
-        host.msix[f].messages[v],
-        timeout,
-        count
-        ));
-endtask
-
 task automatic expect_status(int f, bit [2:0] cause, string what);
   bit [31:0] value;
   repeat (host.grace + 20) @(posedge clk);
   read_reg(f, CM_RING_STATUS, value);
   check(value == {28'd0, cause, 1'b0}, $sformatf(
         "%s: VF %0d RING_STATUS %h, expected cause %0d", what, f, value, cause));
-endtask
-
-task automatic pool_flip(int bank, int addr, bit [CM_ECC_W-1:0] mask);
-  case (bank)
-    0: `CM_PATH_POOL_WORD(0, addr) ^= mask;
-    1: `CM_PATH_POOL_WORD(1, addr) ^= mask;
-    2: `CM_PATH_POOL_WORD(2, addr) ^= mask;
-    3: `CM_PATH_POOL_WORD(3, addr) ^= mask;
-    4: `CM_PATH_POOL_WORD(4, addr) ^= mask;
-    5: `CM_PATH_POOL_WORD(5, addr) ^= mask;
-    6: `CM_PATH_POOL_WORD(6, addr) ^= mask;
-    7: `CM_PATH_POOL_WORD(7, addr) ^= mask;
-    default: `CM_PATH_POOL_WORD(8, addr) ^= mask;
-  endcase
-endtask
-
-function automatic int pool_addr(int f, int word);
-  return (f % CM_BANK_FUNCS) * CM_POOL_WORDS + word;
-endfunction
-
-task automatic wait_level(int f, int words, int timeout);
-  bit [31:0] value = 0;
-  longint start = vif.cycle;
-  while (value < words && vif.cycle < start + timeout) begin
-    read_reg(f, CM_FN_LEVEL, value);
-    repeat (200) @(posedge clk);
-  end
-  check(value >= words, $sformatf("VF %0d level %0d, %0d expected", f, value, words));
 endtask
 
 task automatic set_cap(int f, int blocks, int weight = 8);
