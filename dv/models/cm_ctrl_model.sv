@@ -84,6 +84,8 @@ class cm_ctrl_model;
   int internal_records;
   int err_folded;  // overflowed errors of a function above 32 found in the PF's record
   int reset_seen;
+  int flr_either_ur;  // requests next to an FLR edge, answered as in FLR
+  int flr_either_kept;  // and answered as outside it
   int zero_word_checked;
   int busy_exact_checked;
   int tlps_sent;
@@ -479,6 +481,7 @@ class cm_ctrl_model;
     reserved.delete(k);
     cpls_checked++;
     what = r.describe();
+    if (e.flr_either) flr_answer(e, t.cpl_status());
     if (t.fmt() != (e.with_data ? CM_FMT_3DW_D : CM_FMT_3DW))
       fail($sformatf("%s: completion Fmt %0b", what, t.fmt()));
     if (t.cpl_status() != e.status)
@@ -514,6 +517,32 @@ class cm_ctrl_model;
     end
     if (e.window) check_window(e, t);
     else check_register(e, t);
+  endfunction
+
+  // Next to an FLR edge a UR for the FLR stands in for the expected answer,
+  // and its error record is then required. Otherwise the record is dropped.
+  function void flr_answer(cm_expect e, bit [2:0] status);
+    cm_err_exp x = e.flr_error;
+    if (status == CM_CPL_UR && e.status != CM_CPL_UR) begin
+      flr_either_ur++;
+      e.status = CM_CPL_UR;
+      e.with_data = 0;
+      e.check_cid = 0;
+      ref_model.flr_refused(e);
+      if (x != null) x.optional = 0;
+      return;
+    end
+    flr_either_kept++;
+    if (x == null) return;
+    if (!x.optional) begin
+      x.alt_type = -1;
+      return;
+    end
+    foreach (err_pending[i])
+    if (err_pending[i] == x) begin
+      err_pending.delete(i);
+      return;
+    end
   endfunction
 
   function void check_register(cm_expect e, cm_tx_tlp t);
@@ -636,7 +665,7 @@ class cm_ctrl_model;
       ref_model.err_records++;
       if (vif.err_hdr_valid) fail("overflow record with a header");
       foreach (err_pending[i])
-      if (err_pending[i].err_type == kind &&
+      if ((err_pending[i].err_type == kind || err_pending[i].alt_type == kind) &&
             (err_pending[i].func == func || (func == 0 && err_pending[i].func > CM_NVF)))
         found = 1;
       if (kind >= CM_ERR_CORR_INT && internal_allowed.exists(func * 8 + kind)) begin
@@ -660,7 +689,8 @@ class cm_ctrl_model;
     end
     foreach (err_pending[i]) begin
       cm_err_exp x = err_pending[i];
-      if (x.err_type == kind && x.func == func && vif.err_hdr_valid && vif.err_hdr == x.hdr) begin
+      if ((x.err_type == kind || x.alt_type == kind) && x.func == func && vif.err_hdr_valid &&
+          vif.err_hdr == x.hdr) begin
         err_pending.delete(i);
         err_exact++;
         return;
@@ -681,6 +711,7 @@ class cm_ctrl_model;
     foreach (outstanding[k]) fail($sformatf("no completion for %s", outstanding[k].req.describe()));
     foreach (err_pending[i]) begin
       cm_err_exp x = err_pending[i];
+      if (x.optional) continue;
       if (err_overflowed.exists(x.func * 8 + x.err_type)) continue;
 
       // Pending bits exist for functions 0 to 32 only, so a function above

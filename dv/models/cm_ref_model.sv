@@ -1,51 +1,58 @@
 typedef class cm_host_mem;
+typedef class cm_err_exp;
 
 class cm_expect;
-  cm_req         req;
-  bit            np;
-  bit     [ 2:0] status;
-  bit            with_data;
-  bit            check_bc_la;
-  bit     [11:0] bc;
-  bit     [ 6:0] la;
-  bit            check_cid;
-  bit     [15:0] cid;
+  cm_req            req;
+  bit               np;
+  bit        [ 2:0] status;
+  bit               with_data;
+  bit               check_bc_la;
+  bit        [11:0] bc;
+  bit        [ 6:0] la;
+  bit               check_cid;
+  bit        [15:0] cid;
+
+  // Arrived next to an FLR edge, so a UR for the FLR is also a right answer
+  bit               flr_either;
+  cm_err_exp        flr_error;
 
   // Entropy-window read
-  bit            window;
-  int            held_func;  // held-capable reads of the function outstanding at arrival
-  int            held_all;
-  int            limit_low;
-  int            limit_high;
-  int            flr_mark;  // FLRs of the function begun before arrival
+  bit               window;
+  int               held_func;  // held-capable reads of the function outstanding at arrival
+  int               held_all;
+  int               limit_low;
+  int               limit_high;
+  int               flr_mark;  // FLRs of the function begun before arrival
 
   // Window completion as seen on TX
-  bit            seen;
-  bit            busy;
-  bit            expired;
-  bit            reset;
-  int            bytes;
-  longint        first_cycle;
+  bit               seen;
+  bit               busy;
+  bit               expired;
+  bit               reset;
+  int               bytes;
+  longint           first_cycle;
 
   // Register read, per DW: checked bits, value, upper bound (-1 for none)
-  bit     [31:0] reg_mask                                                                [2];
-  bit     [31:0] reg_value                                                               [2];
-  longint        reg_max                                                                 [2];
+  bit        [31:0] reg_mask                                                                [2];
+  bit        [31:0] reg_value                                                               [2];
+  longint           reg_max                                                                 [2];
 
   // Register read the host memory checks, per DW
-  bit            host_read                                                               [2];
-  bit     [15:0] host_off                                                                [2];
-  longint        host_low                                                                [2];
-  bit     [31:0] host_mask                                                               [2];
-  bit     [31:0] host_value                                                              [2];
-  bit            host_flr;
+  bit               host_read                                                               [2];
+  bit        [15:0] host_off                                                                [2];
+  longint           host_low                                                                [2];
+  bit        [31:0] host_mask                                                               [2];
+  bit        [31:0] host_value                                                              [2];
+  bit               host_flr;
 endclass
 
 class cm_err_exp;
-  cm_req         req;
-  int            func;
-  int            err_type;
-  bit    [127:0] hdr;
+  cm_req req;
+  int func;
+  int err_type;
+  int alt_type = -1;  // the other right type, for a request next to an FLR edge
+  bit optional;  // the record follows only if the design took the FLR answer
+  bit [127:0] hdr;
 endclass
 
 class cm_ref_model;
@@ -80,9 +87,13 @@ class cm_ref_model;
   bit ring_fed[CM_NFUNC];  // pool words also leave in ring entries
   int ded_expected[CM_NFUNC];  // double errors the test injected
 
-  // FLR, as told by the test
+  // FLR, as told by the test. The design sees flr_req some cycles after the
+  // test drives it, and RX decode judges a request some cycles after it
+  // arrives, so around each edge the test opens a window in which a request
+  // may be answered as in FLR or not.
   bit in_flr[CM_NFUNC];
   int flr_starts[CM_NFUNC];
+  bit flr_either[CM_NFUNC];
 
   // No digest reaches any pool in this test, so every held read expires
   bit pools_empty;
@@ -103,6 +114,7 @@ class cm_ref_model;
       busy_cpls[f]    = 0;
       words_seen[f]   = 0;
       in_flr[f]       = 0;
+      flr_either[f]   = 0;
       ring_fed[f]     = 0;
       ded_expected[f] = 0;
     end
@@ -153,6 +165,16 @@ class cm_ref_model;
     if (host_mem != null) host_mem.flr_end(f);
     in_flr[f] = 0;
     if (f == 0) for (int g = 1; g < CM_NFUNC; g++) in_flr[g] = 0;
+  endfunction
+
+  // A request next to an FLR edge got the FLR answer after all
+  function void flr_refused(cm_expect e);
+    if (!e.window) return;
+    e.window = 0;
+    if (e.req.len >= 2) begin
+      held_func[e.req.func]--;
+      held_all--;
+    end
   endfunction
 
   // The reset flag is legal only for a read whose function entered FLR
@@ -324,6 +346,7 @@ class cm_ref_model;
     bit [15:0] off;
     int region;
     int err_type;
+    bit refused;
 
     e.req = r;
     e.np = r.is_np();
@@ -345,17 +368,21 @@ class cm_ref_model;
     else if (r.prefixes != 0) err_type = CM_ERR_UR;
     else if (r.ep) err_type = CM_ERR_POISONED;
     else if (!mem && !(r.kind == REQ_MSG && r.msg_code == CM_MSG_INV_REQ)) err_type = CM_ERR_UR;
-    else if (!exists(r.func) || in_flr[r.func]) err_type = CM_ERR_UR;
-    else if (region == 1 && (r.kind == REQ_MWR || r.len > CM_RD_MAX_DW)) err_type = CM_ERR_CA;
-    else if ((region == 2 || region == 3) && !(r.len == 1 ||
-                                                (r.len == 2 && r.fbe == 4'hF && r.lbe == 4'hF)))
-      err_type = CM_ERR_CA;
-    else if ((region == 0 || region >= 4) && r.len > 2) err_type = CM_ERR_CA;
-    else if (!mapped(r.func, off)) err_type = CM_ERR_UR;
-    else if (region != 1 && r.len == 2 && !mapped(r.func, off + 4)) begin
-      // The owned DW of a partly unmapped write is still written
-      err_type = CM_ERR_UR;
-      if (r.kind == REQ_MWR) reg_write(r.func, off, r.data[0], r.fbe);
+    e.flr_either = err_type < 0 && exists(r.func) && flr_either[r.func];
+    refused = !exists(r.func) || (in_flr[r.func] && !e.flr_either);
+    if (err_type < 0) begin
+      if (refused) err_type = CM_ERR_UR;
+      else if (region == 1 && (r.kind == REQ_MWR || r.len > CM_RD_MAX_DW)) err_type = CM_ERR_CA;
+      else if ((region == 2 || region == 3) && !(r.len == 1 ||
+                                                  (r.len == 2 && r.fbe == 4'hF && r.lbe == 4'hF)))
+        err_type = CM_ERR_CA;
+      else if ((region == 0 || region >= 4) && r.len > 2) err_type = CM_ERR_CA;
+      else if (!mapped(r.func, off)) err_type = CM_ERR_UR;
+      else if (region != 1 && r.len == 2 && !mapped(r.func, off + 4)) begin
+        // The owned DW of a partly unmapped write is still written
+        err_type = CM_ERR_UR;
+        if (r.kind == REQ_MWR) reg_write(r.func, off, r.data[0], r.fbe);
+      end
     end
 
     if (err_type == CM_ERR_MALFORMED) e.check_bc_la = 0;
@@ -365,10 +392,22 @@ class cm_ref_model;
       x.func = r.func;
       x.err_type = err_type;
       x.hdr = r.header();
+      if (e.flr_either && err_type != CM_ERR_UR) x.alt_type = CM_ERR_UR;
+      if (e.flr_either) e.flr_error = x;
       errors.push_back(x);
       e.status = (err_type == CM_ERR_CA) ? CM_CPL_CA : CM_CPL_UR;
       e.with_data = 0;
       return e;
+    end
+    if (e.flr_either) begin
+      cm_err_exp x = new();
+      x.req = r;
+      x.func = r.func;
+      x.err_type = CM_ERR_UR;
+      x.hdr = r.header();
+      x.optional = 1;
+      e.flr_error = x;
+      errors.push_back(x);
     end
 
     // Accepted requests

@@ -85,6 +85,7 @@ class cm_xlat_agent extends cm_host_agent;
   longint revoked_at[CM_NFUNC];
   longint inval_at[CM_NFUNC];  // newest invalidate of the function
   longint ats_off_since[CM_NFUNC];
+  longint ats_on_since[CM_NFUNC];  // an entry staged before the rise may still leave untranslated
   bit ats_before[CM_NFUNC];
   bit flr_before[CM_NFUNC];
   xlat_page_t last_page[CM_NFUNC];
@@ -120,6 +121,7 @@ class cm_xlat_agent extends cm_host_agent;
       revoked_at[f] = -1;
       inval_at[f] = -1;
       ats_off_since[f] = 0;
+      ats_on_since[f] = 0;
     end
   endfunction
 
@@ -547,6 +549,7 @@ class cm_xlat_agent extends cm_host_agent;
         ats_off_since[f] = vif.cycle;
         revoked_at[f] = vif.cycle;
       end
+      if (!ats_before[f] && vif.ats_en[f]) ats_on_since[f] = vif.cycle;
       if (vif.flr_req[f] && !flr_before[f]) revoked_at[f] = vif.cycle;
       if (vif.flr_req[0] && !flr_before[0]) revoked_at[f] = vif.cycle;
       ats_before[f] = vif.ats_en[f];
@@ -624,7 +627,8 @@ class cm_xlat_agent extends cm_host_agent;
     if (t.at() != CM_AT_TRANSLATED) begin
       if (addr >= rs.base && addr < rs.base + 64 * rs.slots() && t.len() == 16) begin
         untranslated_entries++;
-        if (vif.ats_en[f] && ats_off_since[f] + grace < vif.cycle && revoked_at[f] + grace < vif.cycle
+        if (vif.ats_en[f] && ats_off_since[f] + grace < vif.cycle && ats_on_since[f] + grace < vif.cycle
+            && revoked_at[f] + grace < vif.cycle
             && !untranslated_page[key(
                 f, addr[63:12]
             )] && rs.running)

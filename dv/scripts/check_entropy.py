@@ -58,6 +58,9 @@ def apt_fails(bits):
     return bits.count(bits[0]) >= APT_CUTOFF
 
 
+UNJUDGED = object()
+
+
 class WindowIndex:
     """Digests of every logged window, with the health verdict on each."""
 
@@ -87,11 +90,21 @@ class WindowIndex:
             return "adaptive-proportion"
         return None
 
+    # Windows off the aligned grid are judged only once delivered, because
+    # judging every sample offset up front costs minutes
     def add(self, key, start, aligned):
         bits = self.streams[key][start:start + WINDOW_SAMPLES]
         digest = hashlib.sha256(int(bits, 2).to_bytes(WINDOW_SAMPLES // 8, "big")).digest()
         if digest not in self.digests:
-            self.digests[digest] = (key[0], key[1], start, self.faulty(key, start), aligned)
+            verdict = self.faulty(key, start) if aligned else UNJUDGED
+            self.digests[digest] = (key[0], key[1], start, verdict, aligned)
+
+    def verdict(self, digest):
+        epoch, source, start, verdict, aligned = self.digests[digest]
+        if verdict is UNJUDGED:
+            verdict = self.faulty((epoch, source), start)
+            self.digests[digest] = (epoch, source, start, verdict, aligned)
+        return verdict
 
     def add_every_offset(self, epoch):
         """Windows at every sample offset, for sources that requalified mid-stream."""
@@ -205,9 +218,10 @@ class Checker:
         window = self.index.digests[digest]
         self.used[digest] = where
         self.touched[(window[0], window[1])].append(window[2])
-        if window[3]:
+        verdict = self.index.verdict(digest)
+        if verdict:
             self.problems.append(f"{where}: window at sample {window[2]} of source {window[1]} "
-                                 f"fails the {window[3]} test")
+                                 f"fails the {verdict} test")
 
     def finish(self, digest, func):
         window = self.index.digests[digest]

@@ -31,6 +31,8 @@ typedef enum int {
   EV_DROUGHT,
   EV_BACKPRESSURE,
   EV_CONFIG,
+  EV_POOL_ECC,
+  EV_KAT,
   EV_KINDS
 } event_e;
 
@@ -52,6 +54,21 @@ int reg_writes;
 int readbacks;
 int stats_compared;
 int source_fails[CM_NSRC];  // faults seen to take a source out of HEALTHY
+int mid_window_recovers;
+int ded_held;  // double errors in the word a held read was about to take
+int ded_stored;
+int sec_words;
+int ded_since_flr[CM_NFUNC];
+int drops_logged[CM_NFUNC];
+int pool_ded;  // since the last PF FLR, as POOL_DED and POOL_SEC count
+int pool_sec;
+int state_changes;
+int kat_passes;
+int kat_failures;
+longint pf_vector0_seen;  // before the PF FLR cleared the host model's counts
+longint pf_vector1_seen;
+cm_ring_guest pf_msix;
+longint flip_cycle;
 
 // TRAFFIC LOOPS
 task automatic wait_clear(int f);
@@ -190,12 +207,18 @@ function automatic int pick_ring_vf();
   return ring_vfs[$urandom_range(ring_vfs.size()-1)];
 endfunction
 
-// The first ring VF with ATS in the given state, from a random start
-function automatic int ring_vf_with_ats(bit on);
+function automatic bit answer_forced(int f);
+  foreach (agent.forced[i]) if (agent.forced[i].func == f) return 1;
+  return 0;
+endfunction
+
+// The first ring VF with ATS in the given state, from a random start. A VF
+// still owed a forced answer keeps ATS on, or the answer may never be given.
+function automatic int ring_vf_with_ats(bit on, bit keep_forced = 0);
   int start = $urandom_range(ring_vfs.size() - 1);
   for (int i = 0; i < ring_vfs.size(); i++) begin
     int f = ring_vfs[(start+i)%ring_vfs.size()];
-    if (vif.ats_en[f] == on && !ring_hold[f]) return f;
+    if (vif.ats_en[f] == on && !ring_hold[f] && !(keep_forced && answer_forced(f))) return f;
   end
   return -1;
 endfunction
@@ -253,30 +276,79 @@ task automatic program_timeout();
 endtask
 
 // SOURCES
+bit [31:0] last_states;
+cm_guest control;  // PF reads of its own, so that the PF's held reads never delay them
+
 task automatic poll_state(int s, int state, int timeout, output bit reached);
-  bit [31:0] states;
   longint start = vif.cycle;
   reached = 0;
   while (!reached && vif.cycle < start + timeout) begin
-    read_reg(0, CM_SRC_STATE, states);
-    reached = src_state(states, s) == state;
+    cm_req r;
+    control.reg_read(CM_SRC_STATE, 1, r);
+    wait_done(r, 4000);
+    last_states = r.first_dw;
+    reached = src_state(last_states, s) == state;
     if (!reached) repeat (50) @(posedge clk);
   end
 endtask
 
-// The source is stopped on a window boundary for the recover, so that the
-// design's window count restarts in step with the noise log. Windows offset
-// from the log make the entropy check search every sample offset, and among
-// that many digests a 32-bit word then matches a wrong one by chance.
+// PF VECTOR 0
+// Each source state change is told to the host model before the design can
+// make it, and only once the message of the previous change has arrived, so
+// that no two changes merge into one message. A requalification or startup
+// takes 4,096 samples, which leaves ample time between the two.
+task automatic wait_vector0(string what);
+  longint start = vif.cycle;
+  while (host.msix[0].messages[0] < host.msix[0].events[0] && vif.cycle < start + 3000)
+    @(posedge clk);
+  check(host.msix[0].messages[0] == host.msix[0].events[0], $sformatf(
+        "%s: %0d PF vector 0 messages for %0d source state changes",
+        what,
+        host.msix[0].messages[0],
+        host.msix[0].events[0]
+        ));
+endtask
+
+task automatic expect_change(string what);
+  wait_vector0(what);
+  host.msix[0].events[0]++;
+  host.msix[0].pending[0] = 1;
+  state_changes++;
+endtask
+
+// The PF table is at its reset value after reset and after a PF FLR, and
+// state changes before this are merged into one pending message
+task automatic pf_msix_on(bit changes_pending);
+  pf_msix.high = $urandom_range(1);
+  pf_msix.program_msix();
+  settle_writes();
+  host.msix[0].events_open[0] = 0;
+  if (changes_pending) begin
+    host.msix[0].events[0]++;
+    host.msix[0].pending[0] = 1;
+  end
+  vif.msix_en[0] = 1'b1;
+  wait_vector0("PF MSI-X enabled");
+endtask
+
+// The recover lands inside a window, so the design's windows are offset from
+// the logged ones until the end of the run
 task automatic recover_source(int s);
   bit reached;
-  do @(negedge clk); while (noise.source[s].fill != 0);
-  noise.source[s].valid_pct = 0;
+  int fill;
+  do @(negedge clk); while (noise.source[s].fill < 64 || noise.source[s].fill > 960);
+  fill = noise.source[s].fill;
+  expect_change($sformatf("before the recover of source %0d", s));
   write_reg(0, CM_SRC_CTRL, 32'h1 << s);
+  expect_change($sformatf("recover of source %0d", s));
   poll_state(s, CM_SRC_STARTUP, 2000, reached);
-  check(reached, $sformatf("source %0d not in STARTUP after its recover", s));
-  @(negedge clk);
-  noise.source[s].valid_pct = source_pct[s];
+  check(reached, $sformatf(
+        "source %0d not in STARTUP after its recover at window sample %0d (SRC_STATE %h)",
+        s,
+        fill,
+        last_states
+        ));
+  if (noise.source[s].fill != fill) mid_window_recovers++;
   recovers++;
   reg_writes++;
 endtask
@@ -287,13 +359,16 @@ task automatic soft_fault();
   int s = $urandom_range(CM_NSRC - 1);
   bit reached;
   wait_healthy(4'h1 << s, 20000);
+  expect_change($sformatf("before source %0d sticks briefly", s));
   @(negedge clk);
   noise.source[s].stuck = $urandom_range(1);
   repeat ($urandom_range(240, 160)) @(posedge clk);
   @(negedge clk);
   noise.source[s].stuck = -1;
+  expect_change($sformatf("source %0d stuck briefly", s));
   poll_state(s, CM_SRC_DEGRADED, 3000, reached);
-  check(reached, $sformatf("source %0d never DEGRADED after a stuck run", s));
+  check(reached, $sformatf(
+        "source %0d never DEGRADED after a stuck run (SRC_STATE %h)", s, last_states));
   if (reached) begin
     health_faults++;
     source_fails[s]++;
@@ -301,16 +376,19 @@ task automatic soft_fault();
   $display("%s: source %0d stuck briefly at cycle %0d, DEGRADED %0d", test_name, s, vif.cycle,
            reached);
   wait_healthy(4'h1 << s, 20000);
+  wait_vector0($sformatf("source %0d HEALTHY again", s));
 endtask
 
 // A stuck source fails again in DEGRADED and only a PF recover brings it back
 task automatic hard_fault();
   int s = $urandom_range(CM_NSRC - 1);
   bit reached;
+  expect_change($sformatf("before source %0d sticks", s));
   @(negedge clk);
   noise.source[s].stuck = $urandom_range(1);
+  expect_change($sformatf("source %0d stuck", s));
   poll_state(s, CM_SRC_FAILED, 12000, reached);
-  check(reached, $sformatf("source %0d never FAILED while stuck", s));
+  check(reached, $sformatf("source %0d never FAILED while stuck (SRC_STATE %h)", s, last_states));
   @(negedge clk);
   noise.source[s].stuck = -1;
   if (reached) begin
@@ -321,6 +399,7 @@ task automatic hard_fault();
   recover_source(s);
   $display("%s: source %0d FAILED %0d, recovered at cycle %0d", test_name, s, reached, vif.cycle);
   wait_healthy(4'h1 << s, 20000);
+  wait_vector0($sformatf("source %0d HEALTHY after its recover", s));
 endtask
 
 task automatic recover_healthy();
@@ -328,6 +407,7 @@ task automatic recover_healthy();
   recover_source(s);
   $display("%s: healthy source %0d recovered at cycle %0d", test_name, s, vif.cycle);
   wait_healthy(4'h1 << s, 20000);
+  wait_vector0($sformatf("source %0d HEALTHY after its recover", s));
 endtask
 
 // Held reads pile up past the tracker while the pools are dry
@@ -363,12 +443,285 @@ task automatic zeroize(bit all);
   else $display("%s: zeroize of function %0d took %0d cycles", test_name, f, vif.cycle - start);
 endtask
 
+// POOL ECC
+task automatic zeroize_pool(int f);
+  bit [31:0] value;
+  longint start;
+  cut_pools(f, f);
+  write_reg(0, CM_POOL_ZERO, (32'h1 << CM_POOL_ZERO_GO) | 32'(f));
+  start = vif.cycle;
+  do begin
+    read_reg(0, CM_POOL_ZERO, value);
+  end while (value[CM_POOL_ZERO_BUSY] && vif.cycle < start + 20000);
+  check(!value[CM_POOL_ZERO_BUSY], "POOL_ZERO still busy 20,000 cycles after the go");
+  zeroizes++;
+  reg_writes++;
+endtask
+
+// The entropy check numbers the words a function received in window
+// completions since reset, and the dropped words among them
+function automatic longint delivered_words(int f);
+  longint words = drops_logged[f];
+  foreach (ref_model.window_log[i]) begin
+    cm_expect e = ref_model.window_log[i];
+    if (e.seen && e.req.func == f && e.req.epoch == ctrl.epoch) words += e.bytes / 4;
+  end
+  return words;
+endfunction
+
+function automatic bit [CM_ECC_W-1:0] error_mask(int bits);
+  bit [CM_ECC_W-1:0] mask = 0;
+  while ($countones(mask) < bits) mask[$urandom_range(CM_ECC_W-1)] = 1'b1;
+  return mask;
+endfunction
+
+// Polled on both clock edges, because the design may fetch the word in the
+// cycle after the refill commits. A constant bank index is needed for the
+// path, hence the polling rather than a wait on the word.
+task automatic flip_on_refill(int f, int trigger_word, int word, bit [CM_ECC_W-1:0] mask);
+  int bank = f / CM_BANK_FUNCS;
+  bit [CM_ECC_W-1:0] old_word = pool_peek(bank, pool_addr(f, trigger_word));
+  for (int i = 0; i < 12000; i++) begin
+    @(clk);
+    if (pool_peek(bank, pool_addr(f, trigger_word)) !== old_word) begin
+      pool_flip(bank, pool_addr(f, word), mask);
+      flip_cycle = vif.cycle;
+      return;
+    end
+  end
+  flip_cycle = -1;
+endtask
+
+task automatic own_read(int f, int len, output cm_req r);
+  guest[f].window_read(len, r);
+  wait_done(r, 4000);
+endtask
+
+function automatic int header_words(cm_req r);
+  return r.header_dw[7:0] / 4;
+endfunction
+
+// One reading VF is taken out of the traffic and its pool zeroized, which
+// puts the read pointer at word 0. A held read then waits for the first
+// refill, and word 5 of it gets a double error as the refill commits. Later a
+// stored word gets a double error and another a single-bit error. The weight
+// is raised for the while, so that the refill comes before the deadline.
+task automatic pool_ecc();
+  int f = reader_vfs[$urandom_range(reader_vfs.size()-1)];
+  bit [CM_ECC_W-1:0] ded_mask = error_mask(2);
+  bit [CM_ECC_W-1:0] sec_mask = error_mask(1);
+  longint base;
+  longint pointer;
+  bit [31:0] level = 0;
+  int attempts = 0;
+  int words;
+  cm_req r;
+  guard[f] = 1;
+  while (sending[f] > 0 || queued_for(f) || ctrl.inflight(guest[f].rid) > 0) @(posedge clk);
+  repeat (600) @(posedge clk);
+  zeroize_pool(f);
+  set_weight(f, CM_WEIGHT_MAX);
+  reg_writes++;
+  ctrl.ded_possible = 1;
+
+  // Held read over the double error
+  ctrl.expect_internal(f, CM_ERR_CORR_INT, 1);
+  ref_model.ded_expected[f]++;
+  base = delivered_words(f);
+  flip_cycle = 0;
+  fork
+    flip_on_refill(f, 7, 5, ded_mask);
+  join_none
+  repeat (2) @(posedge clk);
+
+  // A read that finds the tracker full or expires empty is followed by another
+  do begin
+    own_read(f, 16, r);
+    attempts++;
+    words = header_words(r);
+  end while (words == 0 && flip_cycle >= 0 && attempts < 8);
+  wait (flip_cycle != 0);
+  check(flip_cycle > 0, $sformatf("no refill of VF %0d after its zeroize", f));
+  check(header_words(r) > 0, $sformatf("VF %0d: %0d reads without a word", f, attempts));
+  if (flip_cycle > 0 && header_words(r) > 0) begin
+    expect_line($sformatf("DROP %0d %0d %0d", ctrl.epoch, f, base + 5));
+    drops_logged[f]++;
+    pool_ded++;
+    ded_since_flr[f]++;
+    pointer = header_words(r) + 1;
+    if (r.arrival < flip_cycle) begin
+      check(header_words(r) == 7, $sformatf(
+            "VF %0d held read over a double error: header %h, expected 7 words", f, r.header_dw));
+      ded_held++;
+    end else begin
+      check(header_words(r) >= 7 && header_words(r) <= 14, $sformatf(
+            "VF %0d read over a stored double error: header %h", f, r.header_dw));
+      ded_stored++;
+    end
+  end
+  $display("%s: VF %0d word %0d double error flipped at cycle %0d, read header %h", test_name, f,
+           base + 5, flip_cycle, r.header_dw);
+
+  // Stored words: one corrected, one dropped. Short reads keep the pool
+  // refilling and may take a word each.
+  level = 0;
+  for (int i = 0; i < 40 && level < 6; i++) begin
+    own_read(f, 2, r);
+    pointer += header_words(r);
+    read_reg(f, CM_FN_LEVEL, level);
+    if (level < 6) repeat (300) @(posedge clk);
+  end
+  check(level >= 6, $sformatf("VF %0d level %0d after 40 reads", f, level));
+  if (level >= 6) begin
+    ctrl.expect_internal(f, CM_ERR_CORR_INT, 1);
+    ref_model.ded_expected[f]++;
+    base = delivered_words(f);
+    pool_flip(f / CM_BANK_FUNCS, pool_addr(f, (pointer + 1) % CM_POOL_WORDS), sec_mask);
+    pool_flip(f / CM_BANK_FUNCS, pool_addr(f, (pointer + 3) % CM_POOL_WORDS), ded_mask);
+    own_read(f, 16, r);
+    expect_line($sformatf("DROP %0d %0d %0d", ctrl.epoch, f, base + 3));
+    drops_logged[f]++;
+    check(header_words(r) >= 5 && header_words(r) <= 14, $sformatf(
+          "VF %0d read over a single and a double error at level %0d: header %h",
+          f,
+          level,
+          r.header_dw
+          ));
+    ded_stored++;
+    sec_words++;
+    pool_ded++;
+    pool_sec++;
+    ded_since_flr[f]++;
+    $display("%s: VF %0d words %0d and %0d flipped at level %0d, read header %h", test_name, f,
+             base + 1, base + 3, level, r.header_dw);
+  end
+  ctrl.ded_possible = 0;
+  set_weight(f, reader_weight[f]);
+  reg_writes++;
+  guard[f] = 0;
+endtask
+
+// KNOWN-ANSWER TEST
+// The delivering flag is clear while a test runs, so words already in the
+// pools may be read without it. Forcing a bit of the round logic breaks the
+// test, and the sources pause first so that no window is hashed while the bit
+// is forced.
+task automatic kat_rerun(bit [3:0] expected, string what);
+  bit [31:0] value;
+  longint start;
+  write_reg(0, CM_CND_CTRL, 32'h1 << CM_CND_CTRL_KAT_RUN);
+  start = vif.cycle;
+  reg_writes++;
+  do begin
+    repeat (20) @(posedge clk);
+    read_reg(0, CM_CND_STATUS, value);
+  end while (value[CM_CND_ST_KAT_BUSY] && vif.cycle < start + 8000);
+  check(value[3:0] == expected, $sformatf(
+        "%s: CND_STATUS %h after %0d cycles, expected %h", what, value, vif.cycle - start, expected
+        ));
+  readbacks++;
+  $display("%s: %s, CND_STATUS %h after %0d cycles", test_name, what, value, vif.cycle - start);
+endtask
+
+task automatic kat_events();
+  longint vector1;
+  longint start;
+  ctrl.old_words_ok = 1;
+  kat_rerun(4'b1010, "known-answer rerun");
+  kat_passes++;
+
+  set_sources(4'hF, 0);
+  repeat (1500) @(posedge clk);
+  ctrl.expect_internal(0, CM_ERR_UNCORR_INT, 1);
+  vector1 = host.msix[0].messages[1];
+  kat_break(1);
+  kat_rerun(4'b0100, "known-answer rerun with a broken round");
+  start = vif.cycle;
+  while (host.msix[0].messages[1] == vector1 && vif.cycle < start + 1000) @(posedge clk);
+  repeat (200) @(posedge clk);
+  check(host.msix[0].messages[1] == vector1 + 1, $sformatf(
+        "%0d PF vector 1 messages for one known-answer failure", host.msix[0].messages[1] - vector1
+        ));
+  pf_vector1_seen += host.msix[0].messages[1] - vector1;
+  kat_failures++;
+  kat_break(0);
+  kat_rerun(4'b1010, "known-answer rerun repaired");
+  kat_passes++;
+  for (int s = 0; s < CM_NSRC; s++) noise.source[s].valid_pct = source_pct[s];
+  repeat (2500) @(posedge clk);
+  ctrl.old_words_ok = 0;
+endtask
+
 // FLR
+// The design sees an FLR edge some cycles after the bench drives it, and
+// judges a request some cycles after RX accepts it. Traffic of the function
+// goes on through both edges, and the reference model takes either answer
+// from a request that arrives within this many cycles of an edge.
+localparam int FLR_EITHER_CYCLES = 16;
+
+task automatic either_window(int f, bit on);
+  ref_model.flr_either[f] = on;
+  if (f == 0) for (int g = 1; g < CM_NFUNC; g++) ref_model.flr_either[g] = on;
+endtask
+
+// A few reads of the function straddle the edge
+task automatic edge_traffic(int f);
+  int count = $urandom_range(6, 3);
+  repeat (count) begin
+    cm_req r;
+    if ($urandom_range(1)) guest[f].reg_read(CM_FN_ID, 1, r);
+    else guest[f].window_read($urandom_range(CM_RD_MAX_DW, 1), r);
+    repeat ($urandom_range(4)) @(posedge clk);
+  end
+endtask
+
+task automatic open_flr(int f, output longint latency);
+  longint start;
+  if (f == 0) cut_pools(0, CM_NVF);
+  else cut_pools(f, f);
+  either_window(f, 1);
+  if (f != 0) begin
+    fork
+      edge_traffic(f);
+    join_none
+  end
+  repeat (FLR_EITHER_CYCLES) @(posedge clk);
+  ref_model.flr_begin(f);
+  vif.flr_req[f] <= 1'b1;
+  @(posedge clk);
+  start = vif.cycle;
+  while (!vif.flr_done[f] && vif.cycle < start + 20000) begin
+    @(posedge clk);
+    if (vif.cycle == start + FLR_EITHER_CYCLES) either_window(f, 0);
+  end
+  either_window(f, 0);
+  latency = vif.cycle - start;
+  check(vif.flr_done[f], $sformatf("FLR of function %0d never finished", f));
+  check(latency <= 4000, $sformatf("flr_done[%0d] %0d cycles after flr_req", f, latency));
+
+  // flr_req is held a little past flr_done, which the handshake allows
+  either_window(f, 1);
+  if (f != 0) begin
+    fork
+      edge_traffic(f);
+    join_none
+  end
+  repeat (FLR_EITHER_CYCLES) @(posedge clk);
+  flr_expected[f] = 1;
+  vif.flr_req[f] <= 1'b0;
+  ref_model.flr_end(f);
+  repeat (2) @(posedge clk);
+  check(!vif.flr_done[f], $sformatf("flr_done[%0d] still high a cycle after flr_req fell", f));
+  flr_expected[f] = 0;
+  repeat (FLR_EITHER_CYCLES - 1) @(posedge clk);
+  either_window(f, 0);
+endtask
+
 task automatic ring_vf_flr();
   int f = pick_ring_vf();
   longint latency;
   hold_ring(f);
-  flr(f, latency);
+  open_flr(f, latency);
   vf_flrs++;
   $display("%s: FLR of ring VF %0d took %0d cycles", test_name, f, latency);
   resume_ring(f);
@@ -377,7 +730,8 @@ endtask
 task automatic reader_vf_flr();
   int f = reader_vfs[$urandom_range(reader_vfs.size()-1)];
   longint latency;
-  flr(f, latency);
+  open_flr(f, latency);
+  ded_since_flr[f] = 0;
   vf_flrs++;
   $display("%s: FLR of reading VF %0d took %0d cycles", test_name, f, latency);
 endtask
@@ -412,8 +766,14 @@ task automatic pf_flr();
 
   agent.timeout = CM_ATC_TIMEOUT_DEF;
   vif.vf_enable <= 1'b0;
-  flr(0, latency);
+  wait_vector0("before the PF FLR");
+  pf_vector0_seen = host.msix[0].messages[0];
+  vif.msix_en[0]  = 1'b0;
+  open_flr(0, latency);
   pf_flrs++;
+  pool_ded = 0;
+  pool_sec = 0;
+  foreach (ded_since_flr[f]) ded_since_flr[f] = 0;
   ref_model.vf_enable = 0;
   read_reg(0, CM_GLB_VF, value);
   check(value == 32'(CM_NVF), $sformatf(
@@ -433,6 +793,7 @@ task automatic pf_flr();
            vif.cycle);
 
   // Registers the reset returned to their defaults
+  pf_msix_on(0);
   program_timeout();
   set_weight(0, reader_weight[0]);
   foreach (reader_vfs[i]) reader_config(reader_vfs[i]);
@@ -455,7 +816,7 @@ endtask
 
 // One ring VF loses ATS and one gains it, so that both edges are seen
 task automatic ats_toggle();
-  int f = ring_vf_with_ats(1);
+  int f = ring_vf_with_ats(1, 1);
   if (f >= 0) ats_set(f, 0);
   repeat ($urandom_range(3000, 200)) @(posedge clk);
   f = ring_vf_with_ats(0);
@@ -536,6 +897,8 @@ task automatic run_event(event_e kind);
     EV_ZERO_ALL: zeroize(1);
     EV_DROUGHT: drought();
     EV_BACKPRESSURE: backpressure();
+    EV_POOL_ECC: pool_ecc();
+    EV_KAT: kat_events();
     default: config_write();
   endcase
 endtask
@@ -594,7 +957,9 @@ task automatic final_statistics();
     expect_stat(f, CM_FN_READS, ref_model.window_cpls[f], "FN_READS");
     expect_stat(f, CM_FN_BUSY, ref_model.busy_cpls[f], "FN_BUSY");
     expect_stat(f, CM_FN_HELD, 0, "FN_HELD");
-    if (!ref_model.ring_fed[f]) expect_stat(f, CM_FN_WORDS, ref_model.words_seen[f], "FN_WORDS");
+    if (!ref_model.ring_fed[f])
+      expect_stat(f, CM_FN_WORDS, ref_model.words_seen[f] + ded_since_flr[f], "FN_WORDS");
+    expect_stat(f, CM_FN_DED, ded_since_flr[f], "FN_DED");
     read_reg(f, CM_FN_ID, value);
     stats_compared++;
   end
@@ -602,6 +967,8 @@ task automatic final_statistics();
   expect_stat(0, CM_HRT_EXPIRED, ref_model.expired_cpls, "HRT_EXPIRED");
   expect_stat(0, CM_GLB_ERR_SENT, ref_model.err_records, "GLB_ERR_SENT");
   expect_stat(0, CM_GLB_ERR_OVF, ref_model.ovf_records, "GLB_ERR_OVF");
+  expect_stat(0, CM_POOL_DED, pool_ded, "POOL_DED");
+  expect_stat(0, CM_POOL_SEC, pool_sec, "POOL_SEC");
   expect_stat(0, CM_ATC_REQS, agent.requests_seen - atc_reqs_base, "ATC_REQS");
   expect_stat(0, CM_ATC_INVALS, agent.inval_cpls - atc_invals_base, "ATC_INVALS");
   for (int s = 0; s < CM_NSRC; s++) begin
@@ -669,6 +1036,15 @@ task automatic class_counts();
       reg_writes, readbacks, stats_compared, event_count[EV_DROUGHT], event_count[EV_BACKPRESSURE],
       posted_holds);
 
+  $display(
+      "classes: %0d mid-window recovers, %0d source state changes after boot (%0d PF vector 0 messages), %0d known-answer passes, %0d failures (%0d PF vector 1 messages)",
+      mid_window_recovers, state_changes, pf_vector0_seen + host.msix[0].messages[0], kat_passes,
+      kat_failures, pf_vector1_seen);
+  $display("classes: %0d double errors in a held read, %0d in stored words, %0d single-bit errors",
+           ded_held, ded_stored, sec_words);
+  $display("classes: %0d requests next to an FLR edge answered as in FLR, %0d as outside it",
+           ctrl.flr_either_ur, ctrl.flr_either_kept);
+
   check(missing.size() == 0, $sformatf("no completed window read of length %p", missing));
   check(ctrl.busy_seen > 0, "no read found the tracker full");
   check(ctrl.expired_seen > 0, "no held read reached its deadline");
@@ -685,6 +1061,15 @@ task automatic class_counts();
   check(vf_flrs > 0 && pf_flrs > 0 && vf_enable_cycles > 0, "no VF FLR, PF FLR or VF Enable cycle");
   check(health_faults > 0, "no health fault took a source out of HEALTHY");
   check(recovers > 0, "no PF recover");
+  check(mid_window_recovers > 0, "no recover inside a window");
+  check(state_changes > 0 && pf_vector0_seen + host.msix[0].messages[0] > 0,
+        "no PF vector 0 message");
+  check(kat_passes > 0 && kat_failures > 0 && pf_vector1_seen > 0,
+        "no known-answer rerun that passed, or none that failed with a PF vector 1 message");
+  check(ded_held > 0, "no double error in the word a held read was about to take");
+  check(ded_stored > 0, "no double error in a stored pool word");
+  check(sec_words > 0, "no single-bit error in a pool word");
+  check(ctrl.flr_either_ur + ctrl.flr_either_kept > 0, "no request next to an FLR edge");
   check(zeroizes > 0, "no zeroize");
   check(
       malformed > 0 && bad_sent[BAD_POISONED] > 0 && unsupported > 0 &&
@@ -726,6 +1111,10 @@ task automatic test_random();
   $display("%s: translation latency up to %0d, timeout %0d, answers %p, invalidates every %0d",
            test_name, agent.latency_max, timeout_cycles, agent.answer_pct, inval_gap);
   wait_healthy(4'hF, 30000);
+  pf_msix = new(guest[0], host);
+  control = new(ctrl, 0);
+  control.rid = 16'h0A00;
+  pf_msix_on(1);
   program_timeout();
 
   // Roles: four to six ring VFs and ten reading VFs, picked at random

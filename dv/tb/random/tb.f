@@ -2,6 +2,7 @@
 +incdir+../../models
 +incdir+../top
 +incdir+../common
++incdir+../health
 +incdir+.
 ../../models/cm_top_if.sv
 ../../models/cm_dv_pkg.sv

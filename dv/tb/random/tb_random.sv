@@ -6,7 +6,14 @@ module tb_top;
 
   `include "harness.svh"
   `include "bench_harness.svh"
+  `include "health_paths.svh"
   `include "random_tests.svh"
+
+  // Kept static because the simulator refuses a force inside an automatic task
+  task kat_break(bit on);
+    if (on) force `CM_PATH_KAT_BREAK = 1'b1;
+    else release `CM_PATH_KAT_BREAK;
+  endtask
 
   // MAIN
   initial begin
