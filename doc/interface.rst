@@ -181,7 +181,9 @@ A VF f exists while ``vf_enable`` is set and ``f <= num_vfs``.
 FLR: the controller raises ``flr_req[f]`` and holds it until the block raises
 ``flr_done[f]``. It then lowers ``flr_req[f]`` and the block lowers
 ``flr_done[f]`` in the next cycle. ``flr_done[f]`` rises at most 4,000 cycles
-after ``flr_req[f]``.
+after ``flr_req[f]``. A request of f that arrives within 16 cycles of a rise
+or fall of ``flr_req[f]`` may be answered as if it had arrived on either
+side of that edge.
 
 Error reports
 -------------
