@@ -10,3 +10,4 @@ cm_dma_chk.sv
 cm_msix_chk.sv
 cm_atc_chk.sv
 cm_formal_sva.sv
+cm_flr_cover.sv

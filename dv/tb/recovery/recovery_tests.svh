@@ -330,9 +330,15 @@ endtask
 
 // REC_FLR_SHARE
 // The run without the FLR writes every delivery; the FLR run reads them back
-// and compares each VF over the same window
+// and compares each VF over the same windows
 localparam int SHARE_SETTLE = 60000;
 localparam int SHARE_TARGET = 6;
+
+// Four sources valid every cycle make one digest per 256 cycles. The long
+// window gives a VF of the lowest weight 30 blocks at that rate, so that a
+// 10% loss is three blocks and not a matter of where the window closes.
+localparam int SHARE_BLOCK_CYCLES = 256;
+localparam int SHARE_BLOCKS = 30;
 
 task automatic write_deliveries(string path);
   int fd = $fopen(path, "w");
@@ -372,24 +378,67 @@ task automatic share_traffic(int weight[CM_NFUNC]);
   end
 endtask
 
-task automatic test_flr_share(bit pf);
-  int weight[CM_NFUNC];
+// Four VFs of each weight, shuffled over readers and rings
+task automatic share_weights(ref int weight[CM_NFUNC], output int total);
+  int order[$];
+  for (int g = 1; g <= CM_NVF; g++) order.push_back(1 + (g - 1) % 8);
+  order.shuffle();
+  total = 0;
+  weight[0] = 0;
+  for (int g = 1; g <= CM_NVF; g++) begin
+    weight[g] = order[g-1];
+    total += weight[g];
+  end
+endtask
+
+function automatic string share_percent(longint loss, longint bytes);
+  if (bytes == 0) return "     -";
+  return $sformatf("%5.1f%%", 100.0 * loss / bytes);
+endfunction
+
+// Loss of each VF over one window; the reset VF is listed but not judged
+task automatic share_window(string what, string base_path, longint start, longint stop,
+                            int weight[CM_NFUNC], int skip, output int misses);
   longint base[CM_NFUNC];
   longint got[CM_NFUNC];
-  longint refill_cycles = 4096;
+  bit found;
+  misses = 0;
+  read_deliveries(base_path, start, stop, found, base);
+  $display("%s: window of %0d cycles from flr_req", what, stop - start);
+  $display("%s:  VF weight  kind   without    with    loss   loss", what);
+  for (int g = 1; g <= CM_NVF; g++) begin
+    longint loss;
+    bit miss;
+    got[g] = delivered(g, start, stop);
+    loss   = base[g] - got[g];
+    miss   = g != skip && loss > 0 && 10 * loss >= base[g];
+    misses += miss;
+    $display("%s: %3d %6d  %s %8d %7d %7d %s%s", what, g, weight[g], g % 2 ? "read " : "ring ",
+             base[g], got[g], loss, share_percent(loss, base[g]),
+             g == skip ? "  reset" : miss ? "  MISS" : "");
+  end
+endtask
+
+task automatic test_flr_share(bit pf);
+  int weight[CM_NFUNC];
+  int total_weight;
+  longint base[CM_NFUNC];
+  longint got[CM_NFUNC];
   longint flr_at;
-  longint window_end;
+  longint long_cycles;
   longint latency = 0;
   longint back_at[CM_NFUNC];
   bit with_flr = !$test$plusargs("NO_FLR");
+  string what = pf ? "flr_share_pf" : "flr_share";
   string base_path;
   bit found;
-  int misses = 0;
-  void'($value$plusargs("REFILL_CYCLES=%d", refill_cycles));
+  int short_misses;
+  int misses;
   boot(16'h0400);
   random_credits();
   wait_healthy(SRC_ALL, 20000);
-  for (int g = 1; g <= CM_NVF; g++) weight[g] = $urandom_range(8, 1);
+  share_weights(weight, total_weight);
+  long_cycles = longint'(SHARE_BLOCKS) * SHARE_BLOCK_CYCLES * total_weight;
   share_traffic(weight);
   repeat (SHARE_SETTLE) @(posedge clk);
   flr_at = vif.cycle;
@@ -406,13 +455,11 @@ task automatic test_flr_share(bit pf);
     // VFs come back with their weights, rings and readers
     share_traffic(weight);
   end
-  // A ring of weight 1 among 32 VFs gets an entry about every 80,000 cycles
-  window_end = flr_at + latency + refill_cycles;
-  while (vif.cycle < flr_at + 4000 + refill_cycles + (pf ? 120000 : 20000)) @(posedge clk);
+  while (vif.cycle < flr_at + long_cycles + 1000) @(posedge clk);
 
   if (!with_flr) begin
     write_deliveries("deliveries.txt");
-    $display("flr_share: deliveries of the run without the FLR written up to cycle %0d", vif.cycle);
+    $display("%s: deliveries of the run without the FLR written up to cycle %0d", what, vif.cycle);
     stop_all();
     quiesce(40000);
     return;
@@ -424,41 +471,31 @@ task automatic test_flr_share(bit pf);
   for (int g = 1; g <= CM_NVF; g++) begin
     got[g] = delivered(g, 0, flr_at);
     check(!found || got[g] == base[g], $sformatf(
-          "flr_share: VF %0d has %0d bytes before the FLR, %0d in the run without it",
+          "%s: VF %0d has %0d bytes before the FLR, %0d in the run without it",
+          what,
           g,
           got[g],
           base[g]
           ));
   end
 
-  $display("flr_share: %s FLR at cycle %0d, flr_done after %0d cycles (limit 4000)",
-           pf ? "PF" : $sformatf("VF %0d", SHARE_TARGET), flr_at, latency);
-  check(latency <= 4000, $sformatf("flr_share: FLR took %0d cycles", latency));
-  read_deliveries(base_path, flr_at, window_end, found, base);
-  if (!pf) begin
-    $display("flr_share: window from flr_req to flr_done plus %0d refill cycles, %0d cycles",
-             refill_cycles, window_end - flr_at);
-    $display("flr_share:  VF weight  kind   without    with    loss  limit");
-    for (int g = 1; g <= CM_NVF; g++) begin
-      longint loss;
-      real limit = 0.1 * base[g];
-      bit miss;
-      got[g] = delivered(g, flr_at, window_end);
-      loss   = base[g] - got[g];
-      miss   = g != SHARE_TARGET && real'(loss) > limit;
-      misses += miss;
-      $display("flr_share: %3d %6d  %s %8d %7d %7d %6.1f%s", g, weight[g],
-               g % 2 ? "read " : "ring ", base[g], got[g], loss, limit,
-               g == SHARE_TARGET ? "  reset" : miss ? "  MISS" : "");
-    end
-    check(misses == 0, $sformatf(
-          "flr_share: %0d VFs lost more than 10%% of their share over the FLR window", misses));
-  end else begin
-    // Every VF is reset, so each is measured by the time it is served again
+  $display("%s: %s FLR at cycle %0d, flr_done after %0d cycles (limit 4000), weights total %0d",
+           what, pf ? "PF" : $sformatf("VF %0d", SHARE_TARGET), flr_at, latency, total_weight);
+  check(latency <= 4000, $sformatf("%s: FLR took %0d cycles", what, latency));
+
+  // A PF FLR resets every VF, so only the long window is judged
+  share_window(what, base_path, flr_at, flr_at + latency, weight, pf ? -1 : SHARE_TARGET,
+               short_misses);
+  share_window(what, base_path, flr_at, flr_at + long_cycles, weight, pf ? -1 : SHARE_TARGET,
+               misses);
+  $display(
+      "%s: %0d VFs at or over 10%% loss from flr_req to flr_done (not judged), %0d over %0d cycles",
+      what, short_misses, misses, long_cycles);
+  check(misses == 0, $sformatf(
+        "%s: %0d VFs lost 10%% or more of their share over %0d cycles", what, misses, long_cycles));
+
+  if (pf) begin
     longint worst = 0;
-    $display("flr_share_pf: VFs re-enabled at cycle %0d, window of %0d cycles after it",
-             flr_at + latency, refill_cycles);
-    $display("flr_share_pf:  VF weight  kind   without    with  first bytes after");
     for (int g = 1; g <= CM_NVF; g++) begin
       back_at[g] = -1;
       foreach (ref_model.window_log[i]) begin
@@ -471,14 +508,11 @@ task automatic test_flr_share(bit pf);
       if (host.log[i].func == g && host.log[i].kind == HOST_ENTRY && host.log[i].cycle >=
           flr_at + latency && (back_at[g] < 0 || host.log[i].cycle < back_at[g]))
         back_at[g] = host.log[i].cycle;
-      got[g] = delivered(g, flr_at, window_end);
       if (back_at[g] >= 0 && back_at[g] - flr_at - latency > worst)
         worst = back_at[g] - flr_at - latency;
-      check(back_at[g] >= 0, $sformatf("flr_share_pf: VF %0d never served after re-enable", g));
-      $display("flr_share_pf: %3d %6d  %s %8d %7d %8d", g, weight[g], g % 2 ? "read " : "ring ",
-               base[g], got[g], back_at[g] < 0 ? -1 : back_at[g] - flr_at - latency);
+      check(back_at[g] >= 0, $sformatf("%s: VF %0d never served after re-enable", what, g));
     end
-    $display("flr_share_pf: every VF served again within %0d cycles of re-enable", worst);
+    $display("%s: every VF served again within %0d cycles of flr_done", what, worst);
   end
   stop_all();
   quiesce(40000);
@@ -890,4 +924,884 @@ task automatic test_flr_wb();
   wait_entries(f, 8, 60000, "flr_wb after the last FLR");
   stop_all();
   quiesce(40000);
+endtask
+
+// REC_FLR_INFLIGHT AND REC_FLR_INFLIGHT_ATS
+// Each round makes one entry of the reset VF ready at a known cycle, by a
+// doorbell on a full ring or by bus mastering returning over a full pool, and
+// starts the FLR a different number of cycles later, so that the FLRs land
+// across the entry's life in the engine. Some rounds first spend the posted
+// credits, so that entries wait for the TX arbiter.
+localparam int INFLIGHT_K = 6;
+
+// A full ring takes nothing from the pool, and its function is not active.
+// A 2-DW window read makes it active for 512 cycles and takes one word.
+task automatic top_up(int f, int words, string what);
+  bit [31:0] level;
+  cm_req r;
+  longint start = vif.cycle;
+  read_reg(f, CM_FN_LEVEL, level);
+  while (level < words && vif.cycle < start + 80000) begin
+    guest[f].window_read(2, r);
+    wait_done(r, 4000);
+    repeat (300) @(posedge clk);
+    read_reg(f, CM_FN_LEVEL, level);
+  end
+  check(level >= words, $sformatf(
+        "%s: FN_LEVEL of VF %0d reads %0d, %0d wanted", what, f, level, words));
+endtask
+
+task automatic full_ring(int f, string what);
+  ring[f].setup(INFLIGHT_K, 3);
+  ring[f].program_msix();
+  ring[f].enable();
+  wait_entries(f, (1 << INFLIGHT_K) - 1, 200000, what);
+  repeat (500) @(posedge clk);
+  top_up(f, CM_DMA_GRANT_WORDS, what);
+endtask
+
+// Bus mastering off stops the ring but leaves it enabled, so the pool fills
+task automatic parked_ring(int f, int words, string what);
+  bit [31:0] level;
+  longint start;
+  vif.bus_master_en[f] = 1'b0;
+  ring[f].setup(INFLIGHT_K, 3);
+  ring[f].program_msix();
+  ring[f].enable();
+  start = vif.cycle;
+  do begin
+    repeat (200) @(posedge clk);
+    read_reg(f, CM_FN_LEVEL, level);
+  end while (level < words && vif.cycle < start + 60000);
+  check(level >= words, $sformatf(
+        "%s: FN_LEVEL of VF %0d reads %0d with bus mastering off", what, f, level));
+endtask
+
+task automatic doorbell_now(int f, longint count, output longint arrival);
+  cm_req r = guest[f].make(REQ_MWR, CM_RING_CONS, 1, "doorbell");
+  r.data[0] = 32'(count % (64'd1 << ring[f].k));
+  ring[f].returned = count;
+  ring[f].doorbells++;
+  guest[f].send(r);
+  while (r.arrival == 0 && !r.dropped) @(posedge clk);
+  arrival = r.arrival;
+endtask
+
+task automatic wait_invals(int f, int timeout, string what);
+  longint start = vif.cycle;
+  while (agent.outstanding_invals(f) > 0 && vif.cycle < start + timeout) @(posedge clk);
+  check(agent.outstanding_invals(f) == 0, $sformatf(
+        "%s: %0d invalidates of VF %0d open after %0d cycles",
+        what,
+        agent.outstanding_invals(
+            f
+        ),
+        f,
+        timeout
+        ));
+endtask
+
+// Window bytes a reader received from a cycle on
+function automatic longint read_bytes_since(int f, longint cycle);
+  longint bytes = 0;
+  foreach (ref_model.window_log[i]) begin
+    cm_expect e = ref_model.window_log[i];
+    if (e.seen && e.req.func == f && e.first_cycle >= cycle) bytes += e.bytes;
+  end
+  return bytes;
+endfunction
+
+task automatic wait_read_bytes(int f, longint cycle, int timeout, string what);
+  longint start = vif.cycle;
+  while (read_bytes_since(
+      f, cycle
+  ) == 0 && vif.cycle < start + timeout)
+    repeat (100) @(posedge clk);
+  check(read_bytes_since(f, cycle) > 0, $sformatf(
+        "%s: reader VF %0d got no entropy after cycle %0d", what, f, cycle));
+endtask
+
+int inflight_f = 5;
+int inflight_rings[] = '{2, 3};
+int inflight_readers[] = '{4, 7};
+
+task automatic inflight_round(bit ats, bit by_doorbell, int offset, int hold, string what);
+  int f = inflight_f;
+  int slots = 1 << INFLIGHT_K;
+  longint earlier[CM_NFUNC];
+  longint ready_at;
+  longint latency;
+  int early;
+
+  // ENTRY MADE READY
+  if (!by_doorbell) parked_ring(f, 4 * CM_DMA_GRANT_WORDS, what);
+  else if (!host.ring[f].enable || host.ring[f].entries < slots - 1) full_ring(f, what);
+  else top_up(f, CM_DMA_GRANT_WORDS, what);
+  foreach (inflight_rings[i]) earlier[inflight_rings[i]] = host.ring[inflight_rings[i]].entries;
+  if (hold > 0) begin
+    hold_posted(vif.cycle + 200000);
+    wait_posted_spent(60000, what);
+  end
+  if (by_doorbell) doorbell_now(f, ring[f].returned + 1, ready_at);
+  else begin
+    vif.bus_master_en[f] <= 1'b1;
+    @(posedge clk);
+    ready_at = vif.cycle;
+  end
+
+  // FLR
+  while (vif.cycle < ready_at + offset) @(posedge clk);
+  fork
+    flr(f, latency);
+    begin
+      if (offset % 3 == 1) begin
+        repeat (20) @(posedge clk);
+        send_during_reset(f);
+      end
+    end
+    begin
+      if (hold > 0) begin
+        repeat (hold) @(posedge clk);
+        release_posted();
+      end
+    end
+  join
+  early = entries_since(f, flr_start_at[f]);
+
+  // NOTHING OF THE RESET VF AFTER FLR_DONE
+  repeat (host.grace) @(posedge clk);
+  no_posted_since(f, f, flr_done_at[f], what);
+  expect_reset_state(f, what);
+
+  // Dropped write numbers retire, so an invalidate after the FLR completes
+  if (ats) begin
+    void'(agent.invalidate(f, ring[f].ring_base() >> 12, 0, 0, 0));
+    void'(agent.invalidate(3, ring[3].ring_base() >> 12, 2, 0, 0));
+    wait_invals(f, 20000, what);
+    wait_invals(3, 20000, what);
+  end
+
+  // OTHER VFS GO ON
+  foreach (inflight_rings[i])
+    wait_entries(inflight_rings[i], earlier[inflight_rings[i]] + 1, 80000, what);
+  foreach (inflight_readers[i]) wait_read_bytes(inflight_readers[i], flr_done_at[f], 40000, what);
+  $display(
+      "%s: flr_req %0d cycles after the entry was made ready, flr_done after %0d, %0d entries of the reset VF between flr_req and flr_done",
+      what, flr_start_at[f] - ready_at, latency, early);
+endtask
+
+task automatic test_flr_inflight(bit ats);
+  int f = inflight_f;
+  int slots = 1 << INFLIGHT_K;
+  int doorbell_rounds = ats ? 10 : 6;
+  int round = 0;
+  longint life;
+  longint arrival;
+  string name = ats ? "flr_inflight_ats" : "flr_inflight";
+
+  // Four posted headers, so that a hold stops posted TLPs soon
+  random_credits();
+  ctrl.credit_init[CRED_PH] = 4;
+  ctrl.credit_init[CRED_PD] = 64;
+  $display("%s: posted credits 4 header 64 data instead", name);
+  boot(ats ? 16'h0A00 : 16'h0900);
+  for (int g = 1; g <= 8; g++) vif.msix_en[g] = 1'b1;
+  if (ats) begin
+    agent.latency_min = 300;
+    agent.latency_max = 900;
+    agent.u_pct = 0;
+    agent.inval_mask = '0;
+    agent.inval_mask[3] = 1'b1;
+    vif.ats_en[f] = 1'b1;
+    vif.ats_en[3] = 1'b1;
+
+    // A translated write taken before the FLR leaves only when the held
+    // credits return, up to 1,500 cycles after flr_req
+    agent.grace = 2000;
+  end
+  wait_healthy(SRC_ALL, 20000);
+
+  // OTHER VFS
+  // Weight 1 against 8 leaves most digests to the reset VF
+  foreach (inflight_rings[i]) set_weight(inflight_rings[i], 1);
+  foreach (inflight_readers[i]) set_weight(inflight_readers[i], 1);
+  foreach (inflight_rings[i]) start_ring(inflight_rings[i], 7, 2);
+  foreach (inflight_readers[i]) start_reading(inflight_readers[i]);
+  traffic_on = 1;
+  fork
+    register_loop(2, 300);
+  join_none
+  if (ats) agent.inval_gap = 20000;
+
+  // BUS MASTERING RETURNS
+  // The pool holds four entries, which leave back to back. Translation
+  // requests wait for bus mastering, so these rounds run without ATS.
+  if (!ats) begin
+    for (int i = 0; i < 10; i++)
+    inflight_round(ats, 0, 20 * i, 0, $sformatf(
+                   "%s round %0d (bus mastering, offset %0d)", name, round++, 20 * i));
+    inflight_round(ats, 0, 40, 600, $sformatf(
+                   "%s round %0d (bus mastering, offset 40, hold 600)", name, round++));
+  end
+
+  // ENTRY LIFE WITHOUT AN FLR
+  // From the doorbell's arrival to the entry at the host
+  full_ring(f, $sformatf("%s calibration", name));
+  doorbell_now(f, 1, arrival);
+  while (host.ring[f].entries < slots && vif.cycle < arrival + 20000) @(posedge clk);
+  life = vif.cycle - arrival;
+  check(host.ring[f].entries == slots, $sformatf(
+        "%s: no entry %0d cycles after a doorbell on a full ring", name, life));
+  $display("%s: entry at the host %0d cycles after its doorbell", name, life);
+
+  // DOORBELLS
+  // Offsets cover the calibrated life and a little more
+  for (int i = 0; i < doorbell_rounds; i++) begin
+    int offset = int'(i * (life + 8) / (doorbell_rounds - 1));
+    inflight_round(ats, 1, offset, 0, $sformatf(
+                   "%s round %0d (doorbell, offset %0d)", name, round++, offset));
+  end
+
+  // The same with the posted credits spent, so that the entry waits staged
+  // or numbered for the TX arbiter until they return
+  for (int i = 0; i < 5; i++) begin
+    int offset = int'(i * (life + 20) / 4);
+    inflight_round(
+        ats, 1, offset, 300 * (i + 1), $sformatf(
+        "%s round %0d (doorbell, offset %0d, hold %0d)", name, round++, offset, 300 * (i + 1)));
+  end
+
+  // The ring runs again once programmed
+  start_ring(f, 7, 3);
+  wait_entries(f, 8, 60000, $sformatf("%s after the last FLR", name));
+  if (ats) agent.inval_gap = 0;
+  quiesce(40000);
+  if (ats) begin
+    wait_invals(f, 20000, name);
+    wait_invals(3, 20000, name);
+  end
+endtask
+
+// REC_FLR_MISSION
+// Held reads of a ring VF wait on refill beside another VF's, while entries of
+// its ring wait inside the block for posted credits. Each round starts the
+// FLR at a different offset from the refill's resumption.
+task automatic test_flr_mission();
+  int a = 9;
+  int b = 10;
+  int rings[] = '{2, 4};
+  int rounds = 6;
+  int racing_reads = 0;
+  int queued_rounds = 0;
+  longint latency;
+  random_credits();
+  ctrl.credit_init[CRED_PH] = 4;
+  ctrl.credit_init[CRED_PD] = 64;
+  $display("flr_mission: posted credits 4 header 64 data instead");
+  boot(16'h0B00);
+  vif.msix_en[a] = 1'b1;
+  wait_healthy(SRC_ALL, 20000);
+  foreach (rings[i]) set_weight(rings[i], 1);
+  set_weight(3, 1);
+  foreach (rings[i]) start_ring(rings[i], 7, 2);
+  start_reading(3);
+
+  for (int round = 0; round < rounds; round++) begin
+    cm_req reads[$];
+    cm_req others[$];
+    bit open[$];
+    bit waiting[$];
+    int reset_count;
+    int offset = 40 * round + $urandom_range(40);
+    longint earlier[CM_NFUNC];
+    longint resumed;
+    longint held_at;
+    int in_flight;
+    string what = $sformatf("flr_mission round %0d", round);
+
+    // RING ENTRIES WAIT FOR CREDITS
+    // The posted credits stay out until the FLR is under way. The ring
+    // stages entries on live sources, and then the pools drain with the
+    // sources quiet. Register reads would wait behind the queued writes, so
+    // the pools are drained by window reads.
+    set_sources(SRC_ALL, 100);
+    start_ring(a, 6, 4);
+    wait_entries(a, 6, 60000, what);
+    hold_posted(vif.cycle + 200000);
+    wait_posted_spent(60000, what);
+    held_at = vif.cycle;
+    repeat (1500) @(posedge clk);
+    ring[a].running = 0;
+    set_sources(SRC_ALL, 0);
+    repeat (3000) @(posedge clk);
+    drain_by_reads(a);
+    drain_by_reads(b);
+    foreach (rings[i]) earlier[rings[i]] = host.ring[rings[i]].entries;
+
+    // REFILL RESUMES AND BOTH VFS WAIT ON IT
+    set_sources(SRC_ALL, 100);
+    resumed = vif.cycle;
+    repeat (800) @(posedge clk);
+    held_reads(a, 2, reads);
+    held_reads(b, 2, others);
+    repeat (offset) @(posedge clk);
+    flr_reads = reads;
+    foreach (reads[i]) open.push_back(!reads[i].done);
+    foreach (others[i]) waiting.push_back(!others[i].done);
+    fork
+      flr(a, latency);
+      begin
+        repeat (10) @(posedge clk);
+        send_during_reset(a);
+      end
+      begin
+        repeat (50 + 100 * round) @(posedge clk);
+        release_posted();
+      end
+    join
+    in_flight = entries_since(a, flr_start_at[a]);
+    queued_rounds += in_flight > 0;
+    first_level_after(a, what);
+    check_flr_reads(open, what, reset_count);
+
+    // The other VF gets the refill. A read of it still waiting at flr_req
+    // with 600 cycles or more to its deadline must be served with words.
+    foreach (others[i]) begin
+      bit [31:0] h;
+      bit racing = waiting[i] && others[i].arrival + CM_HRT_DEADLINE >= flr_start_at[a] + 600;
+      wait_done(others[i], 4000);
+      h = others[i].header_dw;
+      racing_reads += racing;
+      check(!h[CM_EH_RESET], $sformatf("%s: VF %0d read %0d header %h", what, b, i, h));
+      check(
+          !racing || h[7:0] > 0 && !h[CM_EH_EXPIRED], $sformatf(
+          "%s: VF %0d read %0d waiting at flr_req, header %h, expected refill words", what, b, i, h
+          ));
+    end
+
+    // NOTHING OF THE RESET VF AFTER FLR_DONE, AND THE OTHER RINGS GO ON
+    repeat (host.grace + 500) @(posedge clk);
+    no_posted_since(a, a, flr_done_at[a], what);
+    if (round == 0) expect_reset_state(a, what);
+    foreach (rings[i]) wait_entries(rings[i], earlier[rings[i]] + 1, 80000, what);
+    $display(
+        "%s: credits out %0d cycles before flr_req, FLR %0d cycles after refill resumed, flr_done after %0d, %0d of VF %0d reads open (%0d reset), %0d of VF %0d waiting, %0d entries of VF %0d between flr_req and flr_done",
+        what, flr_start_at[a] - held_at, flr_start_at[a] - resumed, latency, count_set(open), a,
+        reset_count, count_set(waiting), b, in_flight, a);
+  end
+  check(racing_reads > 0, "flr_mission: no round had a read of the other VF waiting at flr_req");
+  start_ring(a, 6, 4);
+  wait_entries(a, 6, 60000, "flr_mission after the last FLR");
+  quiesce(40000);
+endtask
+
+// REC_WB_QUEUED
+// A ring's write-back waits in the block for posted credits when the ring is
+// shut down, loses bus mastering or is disabled. Threshold messages may only
+// follow entries that write-backs reported, and the counters must agree with
+// what reached the host.
+task automatic queue_write_back(int f, string what);
+  hold_posted(vif.cycle + 200000);
+  wait_posted_spent(60000, what);
+
+  // The ring goes on staging until the TX arbiter's posted queue is full
+  repeat (8000) @(posedge clk);
+  ring[f].running = 0;
+  set_sources(SRC_ALL, 0);
+  repeat (300) @(posedge clk);
+
+  // Held reads leave the ring with no ready entry, so its write-back is due
+  drain_by_reads(f);
+  repeat (200) @(posedge clk);
+endtask
+
+task automatic ring_counts(int f, string what);
+  bit [31:0] value;
+  cm_ring_state st = host.ring[f];
+  read_reg(f, CM_RING_ENTRIES, value);
+  check(value == st.stat_entries, $sformatf(
+        "%s: RING_ENTRIES %0d, host received %0d entries", what, value, st.stat_entries));
+  read_reg(f, CM_RING_WBS, value);
+  check(value == st.stat_wbs, $sformatf(
+        "%s: RING_WBS %0d, host received %0d write-backs", what, value, st.stat_wbs));
+  read_reg(f, CM_RING_MSGS, value);
+  check(value == st.stat_requests, $sformatf(
+        "%s: RING_MSGS %0d, the host model expects %0d requests", what, value, st.stat_requests));
+  read_reg(f, CM_FN_MSGS, value);
+  check(value == host.msix[f].total(), $sformatf(
+        "%s: FN_MSGS %0d, host received %0d messages", what, value, host.msix[f].total()));
+  for (int v = 0; v < 2; v++)
+    check(host.msix[f].messages[v] == host.msix[f].events[v], $sformatf(
+          "%s: vector %0d has %0d messages for %0d events",
+          what,
+          v,
+          host.msix[f].messages[v],
+          host.msix[f].events[v]
+          ));
+endtask
+
+task automatic wait_messages(int f, int v, longint count, int timeout, string what);
+  longint start = vif.cycle;
+  while (host.msix[f].messages[v] < count && vif.cycle < start + timeout) @(posedge clk);
+  check(host.msix[f].messages[v] >= count, $sformatf(
+        "%s: function %0d vector %0d has %0d messages after %0d cycles, %0d expected",
+        what,
+        f,
+        v,
+        host.msix[f].messages[v],
+        timeout,
+        count
+        ));
+endtask
+
+task automatic test_wb_queued();
+  int f = 6;
+  int k = 7;
+  string actions[] = '{
+      "disable",
+      "shutdown",
+      "disable",
+      "shutdown",
+      "bus mastering off",
+      "bus mastering off",
+      "none"
+  };
+  int thresholds[] = '{1000, 1000, 0, 0, 1000, 3, 1000};
+  string burst_actions[] = '{
+      "bus mastering off",
+      "bus mastering off",
+      "bus mastering off",
+      "shutdown",
+      "shutdown",
+      "disable"
+  };
+  int burst_thresholds[] = '{1000, 0, 5, 1000, 0, 1000};
+  int pair_thresholds[] = '{1000, 0};
+  int flr_thresholds[] = '{1000, 3, 1000, 5};
+  int new_thresholds[] = '{0, 0, 1000, 0};
+  random_credits();
+  ctrl.credit_init[CRED_PH] = 4;
+  ctrl.credit_init[CRED_PD] = 64;
+  $display("wb_queued: posted credits 4 header 64 data instead");
+  boot(16'h0C00);
+  vif.msix_en[f] = 1'b1;
+  vif.msix_en[2] = 1'b1;
+  wait_healthy(SRC_ALL, 20000);
+  set_weight(2, 1);
+  set_weight(3, 1);
+  start_ring(2, 7, 2);
+  start_reading(3);
+
+  // PAIRS
+  // Two parked rings resume together with the posted credits out. The VF
+  // under test has two entries in its capped pool, and its bus mastering
+  // falls while the second waits behind the other ring's entries. The
+  // credits return before bus mastering does.
+  foreach (pair_thresholds[round]) begin
+    int g = 8;
+    string what = $sformatf("wb_queued pair %0d (threshold %0d)", round, pair_thresholds[round]);
+    bit [31:0] level;
+    longint earlier;
+    set_sources(SRC_ALL, 100);
+    write_reg(0, CM_POOL_CFG + 16'(4 * f), (32'(CM_CAP_MIN_RING) << CM_POOL_CFG_CAP_LO) | 32'd8);
+    vif.bus_master_en[f] = 1'b0;
+    vif.bus_master_en[g] = 1'b0;
+    vif.msix_en[g] = 1'b1;
+    ring[g].setup(7, 0);
+    ring[g].program_msix();
+    ring[g].enable();
+    ring[f].setup(k, pair_thresholds[round]);
+    ring[f].program_msix();
+    ring[f].enable();
+    do begin
+      repeat (200) @(posedge clk);
+      read_reg(g, CM_FN_LEVEL, level);
+    end while (level < 10 * CM_DMA_GRANT_WORDS);
+    do begin
+      repeat (200) @(posedge clk);
+      read_reg(f, CM_FN_LEVEL, level);
+    end while (level < 2 * CM_DMA_GRANT_WORDS);
+    hold_posted(vif.cycle + 200000);
+    wait_posted_spent(60000, what);
+    earlier = host.ring[f].stat_wbs;
+    vif.bus_master_en[f] = 1'b1;
+    vif.bus_master_en[g] = 1'b1;
+    repeat (300) @(posedge clk);
+    vif.bus_master_en[f] = 1'b0;
+    repeat (100) @(posedge clk);
+    release_posted();
+    repeat (600) @(posedge clk);
+    vif.bus_master_en[f] = 1'b1;
+    ring[f].running = 1;
+    fork
+      ring[f].run(vif.cycle + 20000);
+    join_none
+    wait_entries(f, host.ring[f].entries + 8, 80000, what);
+    repeat (1000) @(posedge clk);
+    ring[f].running = 0;
+    repeat (3000) @(posedge clk);
+    ring_counts(f, what);
+    $display(
+        "%s: %0d write-backs before the action, %0d after, %0d and %0d messages of vectors 0 and 1",
+        what, earlier, host.ring[f].stat_wbs - earlier, host.msix[f].messages[0],
+        host.msix[f].messages[1]);
+    ring[f].disable_ring();
+    ring[g].disable_ring();
+    set_weight(f, 8);
+    repeat (host.grace) @(posedge clk);
+  end
+
+  // BURSTS
+  // A pool filled while bus mastering is off sends entries back to back when
+  // it returns, so write-backs queue behind entries still in the engine when
+  // the posted credits run out
+  foreach (burst_actions[round]) begin
+    string what = $sformatf(
+        "wb_queued burst %0d (%s, threshold %0d)",
+        round,
+        burst_actions[round],
+        burst_thresholds[round]
+    );
+    bit [31:0] level;
+    longint earlier;
+    set_sources(SRC_ALL, 100);
+    vif.bus_master_en[f] = 1'b0;
+    ring[f].setup(k, burst_thresholds[round]);
+    ring[f].program_msix();
+    ring[f].enable();
+    do begin
+      repeat (200) @(posedge clk);
+      read_reg(f, CM_FN_LEVEL, level);
+    end while (level < 12 * CM_DMA_GRANT_WORDS);
+    hold_posted(vif.cycle + 200000);
+    wait_posted_spent(60000, what);
+    earlier = host.ring[f].stat_wbs;
+    vif.bus_master_en[f] = 1'b1;
+    repeat (300 + 100 * round) @(posedge clk);
+    case (burst_actions[round])
+      "shutdown": guest[f].reg_write(CM_RING_CONS, 32'((1 << k) + 3));
+      "disable": ring[f].disable_ring();
+      default: vif.bus_master_en[f] = 1'b0;
+    endcase
+    repeat (200) @(posedge clk);
+    release_posted();
+    if (burst_actions[round] == "bus mastering off") begin
+      repeat (300) @(posedge clk);
+      vif.bus_master_en[f] = 1'b1;
+      ring[f].running = 1;
+      fork
+        ring[f].run(vif.cycle + 20000);
+      join_none
+      wait_entries(f, host.ring[f].entries + 8, 60000, what);
+      repeat (1000) @(posedge clk);
+      ring[f].running = 0;
+    end
+    if (burst_actions[round] == "shutdown")
+      wait_messages(f, CM_VEC_RING_ERR, host.msix[f].events[CM_VEC_RING_ERR], 8000, what);
+    repeat (3000) @(posedge clk);
+    if (burst_actions[round] == "shutdown")
+      check(host.ring[f].status_wb_seen, $sformatf("%s: no status write-back", what));
+    ring_counts(f, what);
+    $display(
+        "%s: %0d write-backs before the action, %0d after, %0d and %0d messages of vectors 0 and 1",
+        what, earlier, host.ring[f].stat_wbs - earlier, host.msix[f].messages[0],
+        host.msix[f].messages[1]);
+    if (host.ring[f].enable) ring[f].disable_ring();
+    repeat (host.grace) @(posedge clk);
+  end
+
+  foreach (actions[round]) begin
+    string what = $sformatf(
+        "wb_queued round %0d (%s, threshold %0d)", round, actions[round], thresholds[round]
+    );
+    longint earlier;
+
+    // RING RUNS, THEN ITS WRITE-BACK WAITS
+    set_sources(SRC_ALL, 100);
+    start_ring(f, k, thresholds[round]);
+    wait_entries(f, 12, 60000, what);
+    queue_write_back(f, what);
+    earlier = host.ring[f].stat_wbs;
+
+    // ACTION, WITH THE CREDITS OUT FOR A WHILE
+    // Writes taken before the action may still leave, so the credits return
+    // well inside the host model's grace
+    case (actions[round])
+      "shutdown": guest[f].reg_write(CM_RING_CONS, 32'((1 << k) + 3));
+      "disable": ring[f].disable_ring();
+      "bus mastering off": vif.bus_master_en[f] = 1'b0;
+      default: ;
+    endcase
+    repeat (200) @(posedge clk);
+    release_posted();
+    set_sources(SRC_ALL, 100);
+    if (actions[round] == "bus mastering off" || actions[round] == "none") begin
+      repeat (300) @(posedge clk);
+      vif.bus_master_en[f] = 1'b1;
+
+      // The ring goes on and reports again
+      ring[f].running = 1;
+      fork
+        ring[f].run(vif.cycle + 20000);
+      join_none
+      wait_entries(f, host.ring[f].entries + 8, 60000, what);
+      repeat (1000) @(posedge clk);
+      ring[f].running = 0;
+    end
+    if (actions[round] == "shutdown")
+      wait_messages(f, CM_VEC_RING_ERR, host.msix[f].events[CM_VEC_RING_ERR], 8000, what);
+
+    // QUIET, THEN THE COUNTS
+    repeat (3000) @(posedge clk);
+    if (actions[round] == "shutdown")
+      check(host.ring[f].status_wb_seen, $sformatf("%s: no status write-back", what));
+    ring_counts(f, what);
+    $display(
+        "%s: %0d write-backs before the action, %0d after, %0d and %0d messages of vectors 0 and 1",
+        what, earlier, host.ring[f].stat_wbs - earlier, host.msix[f].messages[0],
+        host.msix[f].messages[1]);
+    if (host.ring[f].enable) ring[f].disable_ring();
+    repeat (host.grace) @(posedge clk);
+  end
+
+  // FLR WITH THE WRITE-BACK WAITING
+  // The ring is enabled again, with its write-backs moved, the moment
+  // flr_done is seen, while the credits may still be out. Nothing of the old
+  // ring may reach the host, and the new ring's thresholds start from zero.
+  foreach (flr_thresholds[round]) begin
+    string what = $sformatf(
+        "wb_queued FLR %0d (threshold %0d, then %0d)",
+        round,
+        flr_thresholds[round],
+        new_thresholds[round]
+    );
+    longint latency;
+    bit finished = 0;
+    set_sources(SRC_ALL, 100);
+    start_ring(f, k, flr_thresholds[round]);
+    wait_entries(f, 12, 60000, what);
+    queue_write_back(f, what);
+    fork
+      begin
+        flr(f, latency);
+        finished = 1;
+      end
+      begin
+        repeat (1500) @(posedge clk);
+        release_posted();
+      end
+    join_none
+    while (!finished) @(posedge clk);
+    ring[f].setup(k, new_thresholds[round]);
+    ring[f].wb = ring[f].wb_address(1 + round % 2);
+    ring[f].write64(CM_RING_WB_LO, ring[f].wb);
+    ring[f].program_msix();
+    ring[f].enable();
+    set_sources(SRC_ALL, 100);
+    fork
+      ring[f].run(vif.cycle + 20000);
+    join_none
+    while (posted_hold) @(posedge clk);
+    wait_entries(f, 16, 60000, what);
+    repeat (1000) @(posedge clk);
+    ring[f].running = 0;
+    repeat (3000) @(posedge clk);
+    ring_counts(f, what);
+    $display("%s: flr_done after %0d cycles, %0d write-backs and %0d vector 0 messages since",
+             what, latency, host.ring[f].stat_wbs, host.msix[f].messages[0]);
+    ring[f].disable_ring();
+    repeat (host.grace) @(posedge clk);
+  end
+  stop_all();
+  quiesce(40000);
+endtask
+
+// REC_MSIX_EARLY AND REC_MSIX_EARLY_LATE
+// Right after reset, with no posted credit granted, several VFs enable rings
+// of a bad size. Their status write-backs and vector 1 messages queue, and
+// the VFs are reset together while they wait. Each ring is enabled again as
+// soon as its FLR ends, and the credits are granted some cycles after
+// flr_req. Nothing queued before the FLR may leave after flr_done. A VF that
+// sends nothing after flr_req had nothing queued, so its FLR must finish
+// within 4,000 cycles however late the credits come.
+task automatic grant_posted(int headers);
+  cm_credit_return c = new();
+  c.kind = CRED_PH;
+  c.amount = headers;
+  c.due = vif.cycle;
+  ctrl.returns.push_back(c);
+endtask
+
+// Several FLRs from one process, because requests driven by parallel
+// processes in one cycle overwrite each other in Verilator. Each VF's ring is
+// enabled again in the cycle its flr_done is seen to fall.
+task automatic flr_several(int vfs[], int limit, ref longint latency[CM_NFUNC]);
+  bit [CM_NFUNC-1:0] open = '0;
+  bit [CM_NFUNC-1:0] falling;
+  longint start;
+  foreach (vfs[i]) begin
+    cut_pools(vfs[i], vfs[i]);
+    ref_model.flr_begin(vfs[i]);
+    open[vfs[i]] = 1'b1;
+  end
+  vif.flr_req <= vif.flr_req | open;
+  @(posedge clk);
+  start = vif.cycle;
+  foreach (vfs[i]) flr_start_at[vfs[i]] = start;
+  while (open != 0 && vif.cycle < start + limit + 1000) begin
+    falling = open & vif.flr_done;
+    foreach (vfs[i]) begin
+      int f = vfs[i];
+      if (!falling[f]) continue;
+      latency[f] = vif.cycle - start;
+      flr_done_at[f] = vif.cycle;
+      flr_expected[f] = 1;
+      check(pool_nonzero(f) == 0, $sformatf("pool of VF %0d not empty at flr_done", f));
+    end
+    open &= ~falling;
+    if (falling != 0) vif.flr_req <= vif.flr_req & ~falling;
+    @(posedge clk);
+    if (falling != 0)
+      fork
+        automatic bit [CM_NFUNC-1:0] ended = falling;
+        begin
+          @(posedge clk);
+          foreach (vfs[i]) begin
+            int f = vfs[i];
+            if (!ended[f]) continue;
+            check(!vif.flr_done[f], $sformatf(
+                  "flr_done[%0d] still high a cycle after flr_req fell", f));
+            flr_expected[f] = 0;
+            ref_model.flr_end(f);
+          end
+          foreach (vfs[i]) if (ended[vfs[i]]) restart_ring(vfs[i]);
+        end
+      join_none
+  end
+  foreach (vfs[i]) begin
+    check(!open[vfs[i]], $sformatf("FLR of VF %0d never finished", vfs[i]));
+    check(open[vfs[i]] || latency[vfs[i]] <= limit, $sformatf(
+          "flr_done[%0d] %0d cycles after flr_req", vfs[i], latency[vfs[i]]));
+  end
+endtask
+
+// Enabled again at once, with write-backs moved, so a status write-back
+// still queued from before the FLR would now be sent
+int restarted;
+
+task automatic restart_ring(int f);
+  fork
+    begin
+      ring[f].setup(6, 1000);
+      ring[f].wb = ring[f].wb_address(1);
+      ring[f].write64(CM_RING_WB_LO, ring[f].wb);
+      ring[f].program_msix();
+      ring[f].enable();
+      restarted++;
+    end
+  join_none
+endtask
+
+task automatic test_msix_early();
+  int vfs[] = '{1, 2, 3, 4, 5, 6, 7, 8};
+  longint latency[CM_NFUNC];
+  longint flr_at;
+  int grant_after = 1500;
+  void'($value$plusargs("GRANT_AFTER=%d", grant_after));
+  ctrl.credit_inf[CRED_PH]  = 0;
+  ctrl.credit_inf[CRED_PD]  = 0;
+  ctrl.credit_init[CRED_PH] = 0;
+  ctrl.credit_init[CRED_PD] = 256;
+  foreach (vfs[i]) vif.msix_en[vfs[i]] = 1'b1;
+  boot(16'h0D00);
+
+  // Bad sizes shut the rings down at once
+  foreach (vfs[i]) begin
+    ring[vfs[i]].program_msix();
+    ring[vfs[i]].setup(6, 0);
+    guest[vfs[i]].reg_write(CM_RING_SIZE, 32'd5);
+    ring[vfs[i]].enable();
+  end
+  repeat (100) @(posedge clk);
+  flr_at = vif.cycle + 1;
+  $display("msix_early: FLRs at cycle %0d, %0d cycles after RX opened", flr_at,
+           flr_at - rx_open_at);
+
+  // FLRS WITH THE POSTED QUEUE FULL
+  fork
+    begin
+      repeat (grant_after) @(posedge clk);
+      grant_posted(64);
+    end
+  join_none
+  flr_several(vfs, grant_after + 4000, latency);
+  while (restarted < $size(vfs)) @(posedge clk);
+  repeat (host.grace) @(posedge clk);
+  foreach (vfs[i]) begin
+    int f = vfs[i];
+    foreach (host.log[n])
+    if (host.log[n].func == f && host.log[n].cycle >= flr_done_at[f] &&
+        host.log[n].kind != HOST_ENTRY && host.log[n].payload.size() == 2)
+      check(host.log[n].payload[1] == 32'h1, $sformatf(
+            "msix_early: VF %0d write-back at cycle %0d after flr_done carries status %h",
+            f,
+            host.log[n].cycle,
+            host.log[n].payload[1]
+            ));
+    check(posted_since(f, flr_at) > 0 || latency[f] <= 4000, $sformatf(
+          "msix_early: VF %0d sent nothing after flr_req, flr_done after %0d cycles", f, latency[f]
+          ));
+    $display(
+        "msix_early: VF %0d flr_done after %0d cycles, %0d posted TLPs of it between flr_req and flr_done, %0d after flr_done",
+        f, latency[f], posted_since(f, flr_at) - posted_since(f, flr_done_at[f]), posted_since(
+        f, flr_done_at[f]));
+  end
+
+  // The new rings write and report, with no threshold message
+  foreach (vfs[i]) wait_entries(vfs[i], 4, 60000, "msix_early after the FLRs");
+  quiesce(40000);
+  foreach (vfs[i]) ring_counts(vfs[i], $sformatf("msix_early VF %0d", vfs[i]));
+endtask
+
+// REC_WB_STUCK
+// No posted credit is granted after reset, so ring entries and write-backs of
+// eight VFs wait in the block. Bus mastering of every VF falls, the credits
+// come while it is off, and the rings then go on. The thresholds are never
+// reached, so no vector 0 message may follow.
+task automatic test_wb_stuck();
+  int vfs[] = '{1, 2, 3, 4, 5, 6, 7, 8};
+  ctrl.credit_inf[CRED_PH]  = 0;
+  ctrl.credit_inf[CRED_PD]  = 0;
+  ctrl.credit_init[CRED_PH] = 0;
+  ctrl.credit_init[CRED_PD] = 256;
+  foreach (vfs[i]) vif.msix_en[vfs[i]] = 1'b1;
+  boot(16'h0E00);
+  foreach (vfs[i]) begin
+    ring[vfs[i]].program_msix();
+    ring[vfs[i]].setup(6, 1000);
+    ring[vfs[i]].enable();
+  end
+  wait_healthy(SRC_ALL, 20000);
+  repeat (6000) @(posedge clk);
+
+  // Credits for about two entries of each ring
+  grant_posted(16);
+  repeat (2000) @(posedge clk);
+
+  // Empty pools leave no ring ready, so write-backs fall due behind the
+  // entries already waiting
+  set_sources(SRC_ALL, 0);
+  repeat (3000) @(posedge clk);
+  foreach (vfs[i]) drain_by_reads(vfs[i]);
+  repeat (200) @(posedge clk);
+
+  foreach (vfs[i]) vif.bus_master_en[vfs[i]] = 1'b0;
+  repeat (100) @(posedge clk);
+  grant_posted(64);
+  repeat (600) @(posedge clk);
+  foreach (vfs[i]) vif.bus_master_en[vfs[i]] = 1'b1;
+  set_sources(SRC_ALL, 100);
+  foreach (vfs[i]) wait_entries(vfs[i], host.ring[vfs[i]].entries + 4, 80000, "wb_stuck");
+  quiesce(40000);
+  foreach (vfs[i]) ring_counts(vfs[i], $sformatf("wb_stuck VF %0d", vfs[i]));
 endtask

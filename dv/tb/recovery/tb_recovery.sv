@@ -14,6 +14,7 @@ module tb_top;
   cm_ctrl_model ctrl;
   cm_noise_model noise;
   cm_host_mem host;
+  cm_xlat_agent agent;  // only in the tests with ATS on
   cm_guest guest[CM_NFUNC];
   cm_ring_guest ring[CM_NFUNC];
   string test_name;
@@ -90,6 +91,10 @@ module tb_top;
       ctrl.err_loop();
       noise.run();
     join_none
+    if (agent != null)
+      fork
+        agent.run();
+      join_none
   endtask
 
   task automatic apply_reset(int cycles);
@@ -257,7 +262,7 @@ module tb_top;
 
   // FLR
   // Samples the pool in the cycle flr_done is seen, before any refill can land
-  task automatic flr(int f, output longint latency);
+  task automatic flr(int f, output longint latency, input int limit = 4000);
     longint start;
     if (f == 0) cut_pools(0, CM_NVF);
     else cut_pools(f, f);
@@ -271,7 +276,7 @@ module tb_top;
     latency = vif.cycle - start;
     flr_done_at[f] = vif.cycle;
     check(vif.flr_done[f], $sformatf("FLR of function %0d never finished", f));
-    check(latency <= 4000, $sformatf("flr_done[%0d] %0d cycles after flr_req", f, latency));
+    check(latency <= limit, $sformatf("flr_done[%0d] %0d cycles after flr_req", f, latency));
     open_at_done = 0;
     foreach (flr_reads[i]) if (!flr_reads[i].done) open_at_done++;
     for (int g = (f == 0 ? 0 : f); g <= (f == 0 ? CM_NVF : f); g++) begin
@@ -446,6 +451,7 @@ module tb_top;
     traffic_on = 0;
     foreach (reading[f]) reading[f] = 0;
     foreach (ring[f]) if (ring[f] != null) ring[f].running = 0;
+    if (agent != null) agent.inval_gap = 0;
     set_sources(SRC_ALL, 0);
     while (vif.cycle < last_change + 3000 && vif.cycle < start + timeout) begin
       @(posedge clk);
@@ -490,6 +496,10 @@ module tb_top;
     ref_model = new();
     ctrl = new(vif, ref_model, "entropy.log");
     host = ctrl.host_mem;
+    if (test_name == "flr_inflight_ats") begin
+      agent = new(vif, ref_model, host);
+      ctrl.host_agent = agent;
+    end
     noise = new(vif, "windows.log");
     expect_fd = $fopen("recovery_expect.txt", "w");
     for (int f = 0; f < CM_NFUNC; f++) begin
@@ -509,6 +519,12 @@ module tb_top;
       "recover_rings": test_recover_rings();
       "zeroize_rings": test_zeroize_rings();
       "flr_wb": test_flr_wb();
+      "flr_inflight": test_flr_inflight(0);
+      "flr_inflight_ats": test_flr_inflight(1);
+      "flr_mission": test_flr_mission();
+      "wb_queued": test_wb_queued();
+      "msix_early": test_msix_early();
+      "wb_stuck": test_wb_stuck();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

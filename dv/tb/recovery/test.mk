@@ -24,7 +24,7 @@ rec_flr_refill.post := $(REC_CHECK) --min-blocks 40
 
 # The FLR runs are compared with a run of the same seed without the FLR, made
 # first in a folder of its own
-REC_SHARE_ARGS := +MAX_CYCLES=400000
+REC_SHARE_ARGS := +MAX_CYCLES=1400000
 
 rec_flr_share_nf.files := $(REC_FILES)
 rec_flr_share_nf.top := tb_top
@@ -85,3 +85,52 @@ rec_flr_wb.top := tb_top
 rec_flr_wb.seed := 59
 rec_flr_wb.args := +TEST=flr_wb +MAX_CYCLES=800000
 rec_flr_wb.post := $(REC_CHECK) --min-blocks 40
+
+TESTS += rec_flr_inflight
+rec_flr_inflight.files := $(REC_FILES)
+rec_flr_inflight.top := tb_top
+rec_flr_inflight.seed := 60
+rec_flr_inflight.args := +TEST=flr_inflight +MAX_CYCLES=1500000
+rec_flr_inflight.post := $(REC_CHECK) --min-blocks 300
+
+TESTS += rec_flr_inflight_ats
+rec_flr_inflight_ats.files := $(REC_FILES)
+rec_flr_inflight_ats.top := tb_top
+rec_flr_inflight_ats.seed := 61
+rec_flr_inflight_ats.args := +TEST=flr_inflight_ats +MAX_CYCLES=2000000
+rec_flr_inflight_ats.post := $(REC_CHECK) --min-blocks 300
+
+TESTS += rec_flr_mission
+rec_flr_mission.files := $(REC_FILES)
+rec_flr_mission.top := tb_top
+rec_flr_mission.seed := 62
+rec_flr_mission.args := +TEST=flr_mission +MAX_CYCLES=800000
+rec_flr_mission.post := $(REC_CHECK) --min-blocks 40
+
+TESTS += rec_wb_queued
+rec_wb_queued.files := $(REC_FILES)
+rec_wb_queued.top := tb_top
+rec_wb_queued.seed := 63
+rec_wb_queued.args := +TEST=wb_queued +MAX_CYCLES=800000
+rec_wb_queued.post := $(REC_CHECK) --min-blocks 40
+
+TESTS += rec_msix_early
+rec_msix_early.files := $(REC_FILES)
+rec_msix_early.top := tb_top
+rec_msix_early.seed := 64
+rec_msix_early.args := +TEST=msix_early +GRANT_AFTER=1500 +MAX_CYCLES=100000
+rec_msix_early.post := $(REC_CHECK) --min-blocks 20
+
+TESTS += rec_msix_early_late
+rec_msix_early_late.files := $(REC_FILES)
+rec_msix_early_late.top := tb_top
+rec_msix_early_late.seed := 64
+rec_msix_early_late.args := +TEST=msix_early +GRANT_AFTER=4500 +MAX_CYCLES=100000
+rec_msix_early_late.post := $(REC_CHECK) --min-blocks 20
+
+TESTS += rec_wb_stuck
+rec_wb_stuck.files := $(REC_FILES)
+rec_wb_stuck.top := tb_top
+rec_wb_stuck.seed := 65
+rec_wb_stuck.args := +TEST=wb_stuck +MAX_CYCLES=300000
+rec_wb_stuck.post := $(REC_CHECK) --min-blocks 40
