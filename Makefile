@@ -65,4 +65,5 @@ clean:
 	rm -rf $(BUILD)
 include dv/model/model.mk
 include dv/verilator.mk
+include dv/coverage/coverage.mk
 include dv/formal/formal.mk

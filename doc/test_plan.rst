@@ -483,6 +483,103 @@ pause before the rerun that fails with words in the pools. We read "reported
 once" as once per failed test run, so each of the three failures must give
 its own record and message.
 
+Cover points
+============
+
+``make coverage`` builds every bench under Verilator with line and user
+coverage, runs every test of ``make list-tests`` on it and merges the counts
+of all tests. A test that fails there still adds its counts, and the target
+lists it. The Python post checks are left to ``make test``. Only the files
+under ``rtl`` are judged. Line and branch coverage must each reach 90%, and
+every cover point must be hit at least once.
+
+Verilator counts a point for each procedural block, each ``if`` and
+``else`` arm, each case item and each side of a ``?:``. We take all but the
+blocks as branches. A continuous assignment without ``?:`` has no point of
+its own, so it is judged only through the logic that reads it. Each
+exclusion in ``dv/coverage/exclusions.txt`` names a file and its lines, or a
+test left out of the run, with the reason.
+
+The cover points are ``cover property`` statements in
+``dv/checkers/cm_cover.sv``, bound into the units of ``cm_top``, so only the
+top-level benches count them. A point that no test hits stays in the file and
+fails the target. The last column names the tests that hit each point, or
+the tests we expect to hit it where none does yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - what it shows
+     - tests
+   * - c_inval_crosses_request
+     - an invalidate clears a page while a translation request for that page
+       is waiting to be sent or answered
+     - ats_cross, ats_dr2, ats_r4, ats_random_s1 to _s3
+   * - c_stale_completion
+     - the answer to such a request arrives after the invalidate
+     - ats_cross, ats_dr2, ats_r4, ats_random_s1 to _s3
+   * - c_flr_held_dma_refill
+     - a VF enters FLR with held reads waiting and ring entries in flight
+       while another VF waits for words from the pool refills
+     - rec_flr_mission
+   * - c_fail_last_sample_compressing
+     - a health failure on the last sample of a window whose first block the
+       conditioner has already taken
+     - named_dr3_last_sample, hl_quarantine
+   * - c_ded_held_read
+     - a double error in a word that a held read takes
+     - named_dr14_ded, hl_errors, hl_stats, rand_s1
+   * - c_ring_wrap_fault
+     - a ring stops on a translation fault of its first page, after its
+       prefetch at the wrap asked for that page
+     - ats_wrap_fault
+   * - c_hrt_full
+     - all 32 tracker entries in use
+     - top_read_bound, top_random_all_s1 to _s6, rand_s1 to _s6
+   * - c_atc_slots_full, c_atc_misses_full
+     - all 8 request slots busy, and all 4 held misses waiting for a slot
+     - ats_dr10, ats_throughput
+   * - c_errq_spill, c_errq_overflow_record
+     - an error record goes to a pending bit because the queue is full, and
+       an overflow record leaves on the error port
+     - named_dr13_errq, hl_errors, msix_table
+   * - c_ph_zero, c_pd_zero, c_nph_zero, c_npd_zero, c_cplh_zero,
+       c_cpld_zero
+     - a finite credit type has nothing left while a TLP of its class waits
+       at the head of its port
+     - PH: ats_dr1, ats_r4, rec_flr_wb. CPLH and CPLD: top_credit_starved,
+       top_read_bound. PD, NPH and NPD: none yet
+   * - c_inval_full_pending
+     - the invalidate queue is full while ITags wait in pending bits
+     - ats_r4
+   * - c_inval_sweep
+     - a sweep starts
+     - ats_r4
+   * - c_shutdown_doorbell, c_shutdown_base, c_shutdown_size
+     - a ring shuts down on a bad doorbell, an unaligned base or a bad size
+     - ring_shutdown, hl_errors, msix_table
+   * - c_shutdown_xlat_w, c_shutdown_xlat_ur, c_shutdown_xlat_ca,
+       c_shutdown_xlat_timeout
+     - a ring shuts down on a second translation fault, with causes 4 to 7
+     - ats_wrap_fault
+   * - c_msix_vector_masked, c_msix_function_masked, c_msix_disabled
+     - a message event for a vector that is masked, whose function is
+       masked, or whose function has MSI-X disabled
+     - msix_table, ring_mixed_s1, ats_master_off
+   * - c_msix_bus_master_off
+     - a message event for a function with bus mastering off
+     - none yet (needs a PF health or error event while PF bus mastering
+       is off)
+   * - c_msix_pending_sent
+     - a message is sent for a pending bit that had waited on a mask, a
+       disable or bus mastering
+     - msix_table, hl_kat, ats_master_off
+   * - c_msix_withdrawn
+     - a message descriptor offered to the TX arbiter is withdrawn because
+       its vector may no longer be sent
+     - ats_master_off, ring_stress
+
 Not covered yet
 ===============
 
@@ -496,3 +593,119 @@ Not covered yet
   with ATS on and off, translation faults, invalidations, register traffic,
   malformed requests, FLRs, health faults, recovers and zeroizes).
 - Line and branch coverage, and the cover points of this plan.
+
+Formal proofs
+=============
+
+``make formal`` runs six SymbiYosys proofs from ``dv/formal``, one job per
+``.sby`` file, and ``make ci`` runs it too. Each job wraps one unit as it is
+in ``rtl`` in a module that holds the properties and the assumptions. Every
+unit is proved at the size the design uses, except the FIFO, which is proved
+at 8 bits and 4 entries. A proof passes only when sby reports PASS, so a failed,
+undecided or timed-out proof fails the target. Yosys takes no SVA
+implications or sequences, so the wrappers state each property as an
+immediate assertion over registered history. The same properties are written
+as concurrent SVA in ``dv/checkers/cm_formal_sva.sv``, which every bench that
+reads ``units.f`` binds, so the top-level, named, ring and recovery tests
+check them as well.
+
+Inputs are free except for these interface rules:
+
+- valid, once high, stays high until the transfer, except that the ring
+  engine and MSI-X may withdraw a first beat, and a TLP starts with its
+  descriptor beat (top-level ports, TX arbiter ports)
+- RX decode never sends a completion flagged expired, because its port
+  carries register completions only, and raises error types 0 to 3 only
+- a refill commits only into free words of the 512, and a zeroize clears a
+  pool only after the grants already issued have finished (pool manager)
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - engine
+     - result
+     - time
+   * - FIFO order: every entry leaves once, in push order and unchanged
+     - ``cm_fifo`` (8 bits, 4 entries)
+     - abc pdr
+     - full
+     - 10 s
+   * - posted merge: a TLP passes whole, a producer's beats pass in order and
+       unchanged, and only a withdrawn first beat leaves the port untaken
+     - ``cm_txa_pmux``
+     - abc pdr
+     - full
+     - 33 s
+   * - round robin: a port that stays ready sees at most 3 ordinary grants to
+       other ports before its own, and the expired lane and then the expired
+       completions go first
+     - ``cm_txa_arb``
+     - abc pdr
+     - full
+     - 4 s
+   * - pool words: each job of a pool starts where the last one ended and
+       holds only committed words not yet handed out, and a held read gets
+       min(wanted, level)
+     - ``cm_pool_take``
+     - smtbmc yices, k-induction, depth 6
+     - full
+     - 68 s
+   * - error queue: the error port follows a reference queue written from
+       the error-report rules, so every error is sent once or folded into
+       one overflow record
+     - ``cm_ctl_errq``
+     - smtbmc bitwuzla, k-induction, depth 6
+     - full
+     - 165 s
+   * - ordering: a register completion starts on TX after every posted TLP
+       whose first beat was taken in an earlier cycle, and TLPs never
+       interleave on TX
+     - ``cm_txa``
+     - abc bmc3
+     - bounded, 15 cycles from reset
+     - 287 s
+
+The arbiter bound is 3 rather than 4 because the expired lane never gets an
+ordinary grant. The pool proof watches one pool, chosen freely and held
+constant. It and the error-queue proof also assert that the unit's state
+matches their model (level and read pointer, queue slots and pending bits),
+which makes the properties inductive. The ordering proof did not close with
+pdr in 10 minutes, and each further cycle of bounded depth about doubles its
+time. Fifteen cycles are enough for a posted TLP and a register completion
+to be taken, granted and started, and the fault below is found at cycle 8.
+The design also holds a completion behind posted TLPs taken in its own
+cycle, which is stricter than the property.
+
+The times are wall-clock times of one ``make formal`` run (9 minutes 38
+seconds in all) with the project's simulations running beside it on a
+loaded machine. The six proofs used about 3 minutes of CPU time together.
+
+``make formal-faults`` copies ``rtl`` into the build folder, puts one fault
+into the copy for each proof and passes only if every proof then fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - fault
+     - failed assertion
+   * - fifo_order
+     - a push while full is taken
+     - ``fifo_order``, cycle 8
+   * - pmux_whole
+     - the lock is ignored, every beat picks afresh
+     - ``pmux_whole``, cycle 7
+   * - arb_fair
+     - the rotation pointer never moves
+     - ``arb_fair``, cycle 9
+   * - pool_take
+     - a held read is granted the words it wants whatever the level
+     - ``take_held`` and ``take_level``, cycle 5
+   * - errq_kept
+     - an error that finds the queue full sets no pending bit
+     - ``errq_kept``, cycle 4
+   * - txa_order
+     - a register completion never waits for posted TLPs
+     - ``txa_posted_first``, cycle 8

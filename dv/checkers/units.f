@@ -9,5 +9,6 @@ cm_txa_chk.sv
 cm_dma_chk.sv
 cm_msix_chk.sv
 cm_atc_chk.sv
-cm_formal_sva.sv
 cm_flr_cover.sv
+cm_cover.sv
+cm_formal_sva.sv
