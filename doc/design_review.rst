@@ -341,3 +341,12 @@ translation cache were joined to the block.
      - A producer holds the merge from the cycle its first beat is offered.
      - ats_dr1, ats_r4, pmux_busy
 
+   * - I4
+     - A translated ring write offered to the TX arbiter when ATS enable
+       fell, and held there by posted credits, was sent after the fall. A
+       write-back or message offered when bus mastering went off was sent
+       too.
+     - serious
+     - The ring engine and MSI-X withdraw an offered first beat in the
+       cycle after it may no longer go, and the posted merge picks again.
+     - ats_withdraw, ats_master_off, txa_withdraw, pmux_withdraw

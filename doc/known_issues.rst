@@ -11,19 +11,30 @@ Failing tests
 A test listed here may fail without failing ``make test``; the test runner
 reads this list.
 
-None.
+- ``rec_msix_early_late``: with posted header credits withheld for 4,500
+  cycles, eight VFs whose rings shut down get an FLR and re-enable their
+  rings at once. Two FLRs finish after 4,509 cycles although none of their
+  TLPs was taken by the TX arbiter, because a dropped write-back waits in
+  the ring engine's output queue behind other functions' TLPs. A third VF
+  finishes early, and when the credits return its re-enabled ring gets a
+  write-back with producer 0 from before the FLR.
 
 Features not built
 ==================
 
-- Line and branch coverage, formal proofs, layout (make pnr), equivalence
-  checks of netlists and the gate-level test are not set up. Every bench
-  builds under Verilator (see below), which coverage needs.
-- There is no random top-level test that runs every traffic class at once
-  (held reads, rings with ATS on and off, translation faults and
-  invalidations, register traffic, malformed requests, FLRs, health faults,
-  recovers and zeroizes) on six seeds. Each class has its own random or
-  directed tests.
+- ``make coverage`` runs outside CI. A full run took over 28 minutes here,
+  most of it compiling the recovery bench, and it fails because four cover
+  points are not hit: ``c_msix_bus_master_off`` (a PF event while PF bus
+  mastering is off), ``c_pd_zero``, ``c_nph_zero`` and ``c_npd_zero``
+  (posted data and non-posted credits at zero while a TLP waits). Without
+  the recovery bench, line coverage of the RTL is 99.6% and branch coverage
+  98.9%. The test plan lists the uncovered branches.
+- ``make pnr``, ``make equiv``, ``make equiv-routed`` and ``make gl`` run
+  outside CI, as a release step. The layout goes unit by unit (see the
+  layout notes in ``pnr/``).
+- The random top-level test does not raise PF vector 1 through an
+  error-queue overflow and puts no double error into a ring entry. Other
+  tests cover both (``hl_errors``, ``ring_ded``).
 
 Targets not met or not measured
 ===============================
@@ -43,17 +54,13 @@ Targets not met or not measured
   8 completion header and 32 data credits and returns each within 64
   cycles. With 3 header credits returned up to 118 cycles late, a read
   completed 2,788 cycles after arrival (``make test-top_credit_starved``).
-- Whole-design synthesis at the slow corner misses 480 MHz by 6.5 ps on one
-  endpoint of the translation cache (a request slot's function register
-  through the slot-allocation choice into its generation counter), while
-  the layout estimate meets the clock (``make synth``). Two rounds of
-  pipelining took the miss from 170 ps and 187 endpoints to this one path.
-- The FLR share test (``make test-rec_flr_share``) measures each other VF's
-  loss over a window from ``flr_req`` to ``flr_done`` plus 4,096 cycles. At
-  the rates of that test most VFs receive less than one block in such a
-  window, so the 10% limit is met trivially for 18 of the 31 and the figure
-  says little. No FLR in the recovery tests caught a ring entry staged or
-  numbered in the engine.
+- The 4,000-cycle FLR bound likewise assumes that posted credits return.
+  A function with a TLP already taken by the TX arbiter must wait for it.
+- The FLR share tests judge each VF over 1,105,920 cycles from ``flr_req``,
+  in which a weight-1 VF expects 30 blocks. The loss from ``flr_req`` to
+  ``flr_done`` alone is printed but not judged, because most VFs get no
+  block in so short a window even without the FLR. In the PF FLR run seven
+  VFs lost their only block of that short window.
 
 Weaknesses
 ==========
@@ -83,12 +90,6 @@ Weaknesses
   block waits for fewer than 128 later blocks.
 - The conditioner's rule that a source has one block 0 in a context at a
   time is not reached by any test (design review, S1).
-- A ring write, write-back or MSI-X message already offered to the TX
-  arbiter is sent whole even if an FLR, ring disable, shutdown, bus
-  mastering off or ATS enable fall comes before its last beat is taken,
-  because an offered beat cannot be withdrawn. The FLR waits for it. For a
-  fall of ATS enable this can let one translated write leave after the
-  fall, which the specification forbids.
 - Ring entries staged untranslated are discarded, and counted in
   RING_DISCARDS, when ATS is enabled before they leave. An entry dropped
   after its grant still consumes its 16 words.
@@ -99,45 +100,44 @@ Weaknesses
   synchronized reset starts low, so they clear at the first clock edge in
   reset. The checkers check reset from the second edge, and the top-level
   ports can show random values until that first edge.
-- The ring bench sets its credit limits after boot, so its tests run with
-  the default limits and the infinite flags, not the random limits of the
-  other benches.
-- The reference model expects ATC_TIMEOUT to read its reset value, so no
-  top-level test reads it back after a write. Its minimum of 1,024 is
-  checked through the retry timing (``make test-ats_wrap_fault``) and the
-  register in the cache bench (``make test-atc_regs``).
+- Tests that set credit limits after boot (``ring_stress`` and the health
+  tests) run with the limits drawn at reset, because the controller model
+  takes limits only at reset.
+- The host memory model accepts the translation-wait bit in a write-back
+  status only while ATS enable is high when the write-back arrives. A
+  write-back taken before ATS enable falls can arrive after it, so
+  ``ats_withdraw`` lets translations settle after each ring restart.
+- The read-ordering proof of the TX arbiter is bounded at 15 cycles. No
+  formal proof covers the held-read tracker or the cache's drain.
+- The gate-level run binds no checkers, because the flat netlist keeps no
+  internal nets. The reference model and the entropy check judge it.
 - Mutants M16 and M25, reset values that no output can observe, are waived.
   M24, which changes the page of a whole-function sweep that matches on no
   page bit, was proved equivalent with ``dv/mutants/prove.sh M24``, which
   takes about 25 minutes and is not repeated in CI.
-- The mutant rows of the DMA ring engine (M26, M27) and MSI-X (M29)
-  survive their tests, so those two units are not yet in the CI mutant run.
-  M26 (the write-back-queued flag never set) and M27 (a dropped write-back
-  always carrying a threshold message forward) change behaviour only when a
-  write-back is dropped inside the engine or an FLR meets a queued
-  write-back, which the tests do not reach from the ports. M29 changes the
-  reset value of ``msix_flr_done``, which function control reads only in an
-  FLR. Each needs a test or an equivalence proof.
+- Mutant rows M27 (ring engine) and M29 (MSI-X) survive their tests, so
+  these two units are not yet in the CI mutant run. M26 is killed by
+  ``rec_msix_early``. M27 makes a dropped write-back always carry a
+  threshold message forward. ``rec_wb_queued`` and ``rec_wb_stuck`` drop
+  write-backs on shutdown, disable, bus mastering off and FLR, and the only
+  difference seen at the engine's ports was ``dma_flr_done`` rising a cycle
+  earlier in one FLR. M29 sets every ``msix_flr_done`` bit at reset.
+  Function control reads it only in an FLR, and until the flop is first
+  written no message can be offered, so its reset value is already the
+  right one. Both need an equivalence proof at a level that includes
+  function control, and the two waivers are taken.
 
 Verilator
 =========
 
 Every bench builds under Verilator with ``make vl-<bench>``, where a bench
 is named by the prefix of its tests, and ``make vl-run-<test>`` runs one
-test with its own arguments and seed. The tests pass there except the ones
-below.
+test with its own arguments and seed. The tests pass there, with these
+limits:
 
-- ``sfe_reset`` fails under Verilator, and in the simulator with seeds 3, 4
-  and 7 (it passes on its own seed). After the reset in mid-traffic every
-  source delivers one healthy window fewer than the reference in the bench
-  counts. Whether the bench or the source front end is wrong is not known.
-- ``rec_flr_steps`` fails under Verilator, where a register read of VF 5
-  gets no completion within 4,000 cycles, but passes in the simulator. It
-  is not yet known whether the seed or Verilator is the cause.
-- ``vl-run`` does not run a test's companion first as ``make test`` does,
-  so ``rec_flr_share_nf`` must be run before ``rec_flr_share`` in the same
-  build folder. Two ``vl-run`` calls of one bench started at once collide
-  in its build folder.
+- Two ``vl-run`` calls of one bench started at once collide in its build
+  folder unless the bench is built first and both run with ``VL_BUILT=1``,
+  as ``make coverage`` does.
 - When one process makes two non-blocking writes to a variable in the same
   time step, Verilator keeps the first (Verilator issue 8346). A driver
   must not clear a signal at the end of one transfer and set it again for

@@ -35,9 +35,11 @@ arbiter also have small benches that drive their ports directly.
        races, single and double errors, the review cases R1, R3 and R5, a
        ring take racing a held read's claim at ten offsets
    * - source front end
-     - sfe_basic, sfe_faults, sfe_recover, sfe_full, sfe_reset, sfe_cutoffs
+     - sfe_basic, sfe_faults, sfe_recover, sfe_full, sfe_reset,
+       sfe_reset_s3, sfe_cutoffs
      - packing against the noise log, detection within the SciPy bounds,
-       quarantine, recover, drops, the cutoff table recomputed
+       quarantine, recover, drops, the cutoff table recomputed, a reset that
+       loses a healthy window inside the conditioner
    * - held-read tracker
      - hrt_random, hrt_order, hrt_deadline, hrt_burst, hrt_busy, hrt_flr,
        hrt_reset
@@ -49,9 +51,11 @@ arbiter also have small benches that drive their ports directly.
        with normal ones under backpressure, register bus, rx_np_ok,
        requester IDs, FLR sequences, error queue
    * - TX arbiter
-     - txa_random, txa_tight, txa_expired, txa_stream, txa_reset
+     - txa_random, txa_tight, txa_expired, txa_stream, txa_reset,
+       txa_withdraw, pmux_random, pmux_busy, pmux_withdraw
      - headers decoded independently, credits, posted order, register
-       completions behind posted, expired priority
+       completions behind posted, expired priority, withdrawn first beats
+       never sent and never leaving a producer waiting
 
 Top level
 =========
@@ -207,16 +211,47 @@ sent during the FLR must get UR, and the first register access after
        one round with a write-back queued at ``flr_req``, and the other
        rings writing on
    * - rec_flr_share
-     - 32 VFs saturating at weights 1 to 8, even VFs ring-fed and odd VFs
-       reading, FLR of VF 6 after 60,000 cycles; compared with the same seed
-       without the FLR (``rec_flr_share_nf``, run first): both runs must
-       agree up to ``flr_req``, and over the window from ``flr_req`` to
-       ``flr_done`` plus 4,096 refill cycles no other VF may lose more than
-       10% of the bytes it gets without the FLR
+     - 32 VFs saturating, four at each weight from 1 to 8, even VFs
+       ring-fed and odd VFs reading, FLR of VF 6 after 60,000 cycles;
+       compared with the same seed without the FLR (``rec_flr_share_nf``,
+       run first): both runs must agree up to ``flr_req``, and over
+       1,105,920 cycles from ``flr_req``, in which a weight-1 VF expects 30
+       blocks, no other VF may lose 10% or more of the bytes it gets without
+       the FLR. The loss from ``flr_req`` to ``flr_done`` is printed
    * - rec_flr_share_pf
      - the same traffic with a PF FLR instead, the weights, rings and
        readers set up again after ``flr_done``: FLR time within 4,000 cycles
        and every VF served again before the run ends
+   * - rec_flr_inflight
+     - 22 FLRs of a ring VF, each started at a set offset from the event
+       that makes an entry ready (bus mastering returning over a full pool,
+       or a doorbell), some with the posted credits spent and returned
+       later, while two other rings and two readers run: the checks above,
+       every ring and MSI-X register at reset, and cover points showing
+       entries caught staged and on the TX port
+   * - rec_flr_inflight_ats
+     - the same sweep with ATS on and the host translation agent: entries
+       also caught numbered, and an invalidate sent after each FLR
+       completes, so the dropped writes' numbers retired
+   * - rec_flr_mission
+     - six FLRs of a VF with two held reads waiting and a ring entry staged
+       while another VF's two reads wait on the same refill: the reset VF's
+       reads end with the reset flag before ``flr_done`` and the other VF's
+       reads get refill words
+   * - rec_wb_queued
+     - shutdown, disable, bus mastering off and FLR with a write-back
+       waiting for credits, at thresholds 0, 3, 5 and 1,000: write-backs
+       and threshold messages against the host model
+   * - rec_wb_stuck
+     - bus mastering off with write-backs queued behind other rings
+   * - rec_msix_early
+     - FLRs about 470 cycles after RX opens, with vector 1 messages and
+       write-backs of shut-down rings waiting for credits returned 1,500
+       cycles after ``flr_req``
+   * - rec_msix_early_late
+     - the same with the credits returned after 4,500 cycles and each ring
+       enabled again as soon as its ``flr_done`` falls: nothing queued
+       before the FLR reaches the host afterwards
    * - rec_reset_traffic
      - ``rst_n`` with held reads, ring writes, MSI-X messages and register
        reads in flight: no port active while it is low, reads outstanding
@@ -394,6 +429,15 @@ queued ahead of completions that are still waiting at the host.
        and moving invalidates, ATS enable and bus mastering toggled, FLR,
        unmatched completions, rings restarted after a fault shutdown, held
        readers and register reads, random initial state
+   * - ats_withdraw
+     - ATS enable falls while a translated write waits behind held posted
+       credits: after the fall a translated write of that VF may appear only
+       within the 9 beats the posted port had already taken
+   * - ats_master_off
+     - an unmasked vector's message waits behind held posted credits when
+       bus mastering goes off: no message within the same 9-beat bound, the
+       pending bit reads 1, and the message arrives once bus mastering
+       returns
 
 Every ATS test also checks, beside the ring bench's checks:
 
@@ -580,19 +624,38 @@ the tests we expect to hit it where none does yet.
        its vector may no longer be sent
      - ats_master_off, ring_stress
 
+Random top-level test
+=====================
+
+The random bench (``dv/tb/random``) runs every traffic class at once for
+250,000 cycles from a random initial state, on six seeds (rand_s1 to
+rand_s6): held reads of every length from 1 to 16 DW with busy and expired
+reads, rings with ATS toggled on and off, translation answers W clear, UR,
+CA and none with random latencies, invalidates and remapped pages, register
+writes and reads checked against the reference model with about 170
+statistics compared, malformed, poisoned and unsupported requests, VF and PF
+FLRs with reads sent across their edges, VF Enable cycled, health faults,
+recovers inside a window, zeroizes, known-answer reruns that pass and fail,
+single and double errors in pool words (one in the word a held read is
+about to take), PF MSI-X vectors 0 and 1, and posted-credit holds. It checks
+the three properties throughout:
+
+- every block reaches at most one function, once (the entropy post-check);
+- every non-posted request gets exactly one completion with its requester
+  ID and tag (the controller model's scoreboard, drained at the end);
+- no write uses a page after its invalidation completes (the translation
+  agent), and ring data come before their write-back, which comes before
+  MSI-X (the host memory model).
+
+The run prints a count for each class and fails if a class it was meant to
+run has a count of zero.
+
 Not covered yet
 ===============
 
 - A final lookup aimed at the exact cycle of a clear (P2) from the top-level
   ports. The cache bench covers it cycle by cycle (atc_p2).
-- An FLR that catches ring entries staged or numbered in the engine. The
-  recovery tests saw no entry in flight at any FLR, so rec_flr_refill covers
-  the held reads and the other VF's refill but not a ring write dropped by
-  the FLR.
-- One random test that runs every traffic class at once (held reads, rings
-  with ATS on and off, translation faults, invalidations, register traffic,
-  malformed requests, FLRs, health faults, recovers and zeroizes).
-- Line and branch coverage, and the cover points of this plan.
+- The four cover points that no test hits (see Cover points).
 
 Formal proofs
 =============

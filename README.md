@@ -50,7 +50,9 @@ ASAP7 at 480 MHz on one clock.
 - MSI-X: two vectors per function with table, PBA, masks and pending bits.
 - TX arbiter with credit gating, a posted merge of ring writes, messages
   and invalidate completions, register reads that never pass the posted
-  writes they report, and a lane of their own for expired held reads.
+  writes they report, and a lane of their own for expired held reads. A
+  ring write, write-back or message whose first beat is not yet taken is
+  withdrawn once ATS enable, bus mastering, an FLR or a mask forbids it.
 - TLP prefixes answered as unsupported requests, with one completion per
   non-posted request.
 
@@ -76,8 +78,13 @@ stands.
 | all sources failed | slowest read 1,560 cycles, every header FAILED, rings stop and resume after recover | `make test-hl_all_failed` |
 | FLR of a VF with a ring, held reads and MSI-X | 518 cycles (bound 4,000) | `make test-rec_flr_steps` |
 | FLR of the PF with 12 rings running | 2,058 cycles | `make test-rec_flr_steps_pf` |
-| other VFs' loss over an FLR window | 0 bytes each (limit 10% of share; see the known-issues document on this window) | `make test-rec_flr_share` |
-| whole design at the slow corner, 480 MHz | misses by 6.5 ps on one path; the layout estimate meets it with 39 ps; 321,179 cells, 80,339 um^2 | `make synth` |
+| other VFs' loss after an FLR of a VF, over 1,105,920 cycles | none of 31 VFs lost bytes (limit 10%); FLR 534 cycles | `make test-rec_flr_share` |
+| other VFs' loss after an FLR of the PF, same window | worst VF 2.2% (limit 10%); FLR 2,058 cycles | `make test-rec_flr_share_pf` |
+| FLRs that catch a ring entry staged, numbered or on the TX port | 37 FLRs, 16 with an entry staged, 2 numbered, 5 on the port; every one done within 1,561 cycles | `make test-rec_flr_inflight`, `make test-rec_flr_inflight_ats` |
+| random test, every traffic class at once | 6 seeds of 250,000 cycles, the three correctness properties checked throughout | `make test-rand_s1` to `make test-rand_s6` |
+| whole design at the slow corner, 480 MHz | met, worst unit slack 16.1 ps (`cm_ctl`); the layout estimate meets it with 2 ps; 320,219 cells, 80,311 um^2 | `make synth` |
+| formal proofs | 5 full proofs and 1 bounded at 15 cycles, each failing on its planted fault | `make formal`, `make formal-faults` |
+| line and branch coverage of the RTL, without the recovery bench | 99.6% of lines, 98.9% of branches; 4 of 36 cover points not hit | `make coverage` |
 | mutants, deliberate one-line faults | of the 25 rows in CI: 22 killed, 1 proved equivalent, 2 waived; of the 5 rows of the ring engine and MSI-X, 2 killed and 3 surviving, so those units are not in CI yet | `make mutants` |
 | translation protocol models | three models, no error, largest 1.1 million states in 55 s | `make model` |
 
@@ -91,11 +98,16 @@ make ci
 
 It runs `make lint` (Verilator `-Wall`, slang and Verible formatting on the
 whole design), `make elab` (the synthesis tool's structural check of the
-whole design), `make mutants` and `make test` (every unit and top-level
-test, with assertions on). A single test runs with `make test-<name>`, and
+whole design), `make mutants`, `make test` (every unit and top-level test,
+with assertions on) and `make formal` (the SymbiYosys proofs). A single test runs with `make test-<name>`, and
 `make list-tests` names them. Outside CI, `make model` runs the protocol
 models, `make synth` synthesizes the whole design, and `make vl-<bench>` and
-`make vl-run-<test>` build and run the benches under Verilator.
+`make vl-run-<test>` build and run the benches under Verilator, and
+`make coverage` runs every test there and reports line, branch and
+cover-point coverage of the RTL. The release steps also run outside CI:
+`make equiv` (each unit's netlist against its RTL), `make pnr` (layout unit
+by unit, see `pnr/README.rst`), `make equiv-routed` and `make gl` (the whole
+netlist from an unknown state, then the first-proof test on it).
 
 The tools behind these targets, and their versions, are described in
 `tools/README.rst`. The interface specification is `doc/interface.rst`, and
