@@ -936,7 +936,10 @@ Only a new enable restarts it.
 
 Bus mastering off stops every ring of the function and drops its unsent
 writes, but leaves the rings enabled. They resume when bus mastering
-returns. MSI-X messages and write-backs are not sent while it is off.
+returns. MSI-X messages and write-backs are not sent while it is off. A
+write-back dropped for bus mastering off is enqueued again, with its
+messages, once bus mastering returns. One dropped by a disable or FLR is
+not, and the FLR does not wait for it to leave the engine.
 
 MSI-X
 =====
@@ -1152,12 +1155,12 @@ Resets
        release.
    * - FLR of function f
      - Requests to f are answered with UR; f's held reads complete with the
-       reset flag; its ring stops and its unsent ring writes are dropped; its
-       translations are cleared; its pool is zeroized; its MSI-X state and
-       registers return to reset values; its TLPs already queued leave; then
-       ``flr_done[f]`` rises. A window-read completion whose words were taken
-       before the FLR started is one of those queued TLPs and leaves with
-       its words.
+       reset flag; its ring stops and its unsent ring writes and write-backs
+       are dropped; its translations are cleared; its pool is zeroized; its
+       MSI-X state and registers return to reset values; its TLPs already
+       queued leave; then ``flr_done[f]`` rises. A window-read completion
+       whose words were taken before the FLR started is one of those queued
+       TLPs and leaves with its words.
    * - FLR of the PF, or VF Enable falling
      - The FLR of every VF runs as well. The PF's ``flr_done`` waits for all
        of them, and requests to a VF are answered with UR until its reset

@@ -36,7 +36,12 @@ module cm_dma_chk (
     input logic [31:0] running,
     input logic [31:0] flr_q,
     input logic [31:0] bus_master_q,
-    input logic        head_numbered
+    input logic        head_numbered,
+    input logic [31:0] wb_pick,
+    input logic [31:0] wb_done,
+    input logic [31:0] wb_queued,
+    input logic        wb_hold_q,
+    input logic [ 4:0] wb_hold_ring_q
 );
 
   `include "cm_tlp.vh"
@@ -180,6 +185,26 @@ module cm_dma_chk (
     end
   end
 
+  // WRITE-BACKS OF CANCELLED RINGS
+  wire [31:0] cancelled = ~enabled | flr_q;
+
+  a_wb_pick_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n) (wb_pick & cancelled) == 32'd0)
+  else $error("cm_dma: write-back queued for a ring disabled or in FLR (%h)", $sampled(wb_pick & cancelled));
+
+  a_wb_done_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) (wb_done & ~wb_queued) == 32'd0)
+  else $error("cm_dma: write-back end reported for a ring with none queued (%h)", $sampled(wb_done & ~wb_queued));
+
+  a_wb_queued_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wb_queued & cancelled & $past(cancelled)) == 32'd0)
+  else $error("cm_dma: write-back still counted as queued in FLR or disable (%h)", $sampled(wb_queued & cancelled));
+
+  a_wb_hold_flr_done :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_hold_q |-> !dma_flr_done[wb_hold_ring_q+6'd1])
+  else $error("cm_dma: VF %0d FLR done with its write-back pick still held", $sampled(wb_hold_ring_q) + 1);
+
   wire [5:0] port_func = dma_txa_data[CM_PD_FUNC_LO+:6];
   wire [4:0] port_ring = 5'(port_func - 6'd1);
   wire port_wb = dma_txa_data[CM_PD_LEN_LO+:10] == 10'd2;
@@ -289,7 +314,12 @@ bind cm_dma cm_dma_chk u_cm_dma_chk (
     .running           (running),
     .flr_q             (flr_q),
     .bus_master_q      (bus_master_q),
-    .head_numbered     (u_out.numbered_q[u_out.rd_ptr_q])
+    .head_numbered     (u_out.numbered_q[u_out.rd_ptr_q]),
+    .wb_pick           (wb_pick),
+    .wb_done           (wb_done),
+    .wb_queued         (wb_queued),
+    .wb_hold_q         (wb_hold_q),
+    .wb_hold_ring_q    (wb_hold_ring_q)
 );
 
 bind cm_dma_stage cm_dma_stage_chk u_cm_dma_stage_chk (

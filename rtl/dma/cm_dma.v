@@ -175,10 +175,15 @@ module cm_dma (
   );
 
   // DROPS
+  // A write-back of a ring that is disabled or in FLR is forgotten by the ring
+  // at once and never asked for again, so the FLR does not wait for it to
+  // reach the head behind other functions' writes.
+  wire [NR-1:0] cancel_wb = ~enabled | flr_q;
+
   // Numbered writes follow the top-level ATS enable without a further stage,
   // so they are dropped in the cycle the translation cache sees the fall.
   // Writes staged untranslated are dropped while ATS is on.
-  wire [NR-1:0] kill_wb = ~enabled | flr_q | ~bus_master_q;
+  wire [NR-1:0] kill_wb = cancel_wb | ~bus_master_q;
   wire [NR-1:0] kill_data = kill_wb | ~running;
   wire [NR-1:0] ats_off = ~ats_en[NR:1];
 
@@ -497,13 +502,16 @@ module cm_dma (
 
   // WRITE-BACK PICK
   // The pick is registered, and the ring's fields are read when the queue
-  // takes it, one cycle later.
+  // takes it, one cycle later. A held pick is cancelled when its ring is
+  // disabled or enters FLR, because the fields read later would be those of
+  // the next enable.
   wire       wb_pick_valid;
   wire [4:0] wb_pick_ring;
   wire       wb_accept;
   reg        wb_hold_q;
   reg  [4:0] wb_hold_ring_q;
   wire       wb_pick_go = wb_pick_valid && !wb_hold_q;
+  wire       wb_hold_cancel = wb_hold_q && cancel_wb[wb_hold_ring_q];
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The queue takes the ring number only.
@@ -528,7 +536,7 @@ module cm_dma (
     end else if (wb_pick_go) begin
       wb_hold_q      <= 1'b1;
       wb_hold_ring_q <= wb_pick_ring;
-    end else if (wb_accept) begin
+    end else if (wb_accept || wb_hold_cancel) begin
       wb_hold_q <= 1'b0;
     end
   end
@@ -548,7 +556,7 @@ module cm_dma (
       .stage_killed  (entry_killed),
       .reserve       (final_reserve),
       .stage_room    (queue_room),
-      .wb_valid      (wb_hold_q),
+      .wb_valid      (wb_hold_q && !wb_hold_cancel),
       .wb_ring       (wb_hold_ring_q),
       .wb_addr       (wb_flat[wb_hold_ring_q*61+:61]),
       .wb_prod       (prod_flat[wb_hold_ring_q*IW+:IW]),
@@ -559,6 +567,7 @@ module cm_dma (
       .kill_data     (kill_data),
       .ats_off       (ats_off),
       .kill_wb       (kill_wb),
+      .cancel_wb     (cancel_wb),
       .buf_data      (buf_data),
       .dma_txa_valid (dma_txa_valid),
       .txa_dma_ready (txa_dma_ready),

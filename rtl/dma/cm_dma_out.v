@@ -28,6 +28,7 @@ module cm_dma_out (
     input wire [  31:0] kill_data,
     input wire [  31:0] ats_off,    // numbered writes drop, untranslated ones may go
     input wire [  31:0] kill_wb,
+    input wire [  31:0] cancel_wb,  // write-back dropped with no redo
     input wire [1023:0] buf_data,
 
     // TX ARBITER, POSTED
@@ -82,6 +83,8 @@ module cm_dma_out (
   reg [DEPTH-1:0] msg0_q;
   reg [DEPTH-1:0] msg1_q;
   reg [DEPTH-1:0] killed_q;
+  reg [DEPTH-1:0] cancel_q;
+  reg [31:0] cancel_wb_q;
   reg [DEPTH-1:0] used_q;
   reg [1:0] wr_ptr_q;
   reg [1:0] rd_ptr_q;
@@ -133,6 +136,8 @@ module cm_dma_out (
       rd_ptr_q <= 2'd0;
       count_q  <= 3'd0;
       killed_q <= {DEPTH{1'b0}};
+      cancel_q <= {DEPTH{1'b0}};
+      cancel_wb_q <= 32'd0;
       used_q   <= {DEPTH{1'b0}};
       is_wb_q  <= {DEPTH{1'b0}};
       buf_q    <= {DEPTH{1'b0}};
@@ -148,11 +153,15 @@ module cm_dma_out (
       end
     end else begin
       // drops of queued writes
+      cancel_wb_q <= cancel_wb;
       for (i = 0; i < DEPTH; i = i + 1) begin
         if (used_q[i] && (is_wb_q[i] ? kill_wb[ring_q[i]] :
                           (kill_data[ring_q[i]] ||
                            (numbered_q[i] ? ats_off[ring_q[i]] : !ats_off[ring_q[i]])))) begin
           killed_q[i] <= 1'b1;
+        end
+        if (used_q[i] && is_wb_q[i] && cancel_wb_q[ring_q[i]]) begin
+          cancel_q[i] <= 1'b1;
         end
       end
 
@@ -169,6 +178,7 @@ module cm_dma_out (
         msg0_q[wr_ptr_q]     <= !stage_valid && wb_msg0;
         msg1_q[wr_ptr_q]     <= !stage_valid && wb_msg1;
         killed_q[wr_ptr_q]   <= stage_valid && stage_killed;
+        cancel_q[wr_ptr_q]   <= 1'b0;
         wr_ptr_q             <= wr_ptr_q + 2'd1;
       end
       if (pop) begin
@@ -249,6 +259,12 @@ module cm_dma_out (
   assign dma_txa_eop   = last_beat;
 
   // EVENTS
+  // The ring has already forgotten a cancelled write-back and may have queued
+  // one for its next enable, so the old one must not end or repeat it. The
+  // cancel is registered first for timing. A drop in its first cycle meets the
+  // ring's own clear, so the late copy and the mark are enough.
+  wire head_cancel = cancel_q[head] || cancel_wb_q[head_ring];
+
   assign release_valid = pop && !head_wb;
   assign release_buf   = buf_q[head];
 
@@ -267,7 +283,9 @@ module cm_dma_out (
       entry_end[head_ring] = 1'b1;
     end
     if (pop && head_wb) begin
-      take_wb[head_ring]      = take;
+      take_wb[head_ring] = take;
+    end
+    if (pop && head_wb && !head_cancel) begin
       wb_done[head_ring]      = 1'b1;
       wb_redo[head_ring]      = drop;
       wb_redo_shut[head_ring] = drop && msg1_q[head];

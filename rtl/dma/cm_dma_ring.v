@@ -27,7 +27,7 @@ module cm_dma_ring (
     // WRITE-BACK EVENTS
     input wire [31:0] wb_pick,
     input wire [31:0] wb_done,
-    input wire [31:0] wb_redo,       // killed while the ring stays enabled
+    input wire [31:0] wb_redo,       // dropped for bus mastering off
     input wire [31:0] wb_redo_shut,
     input wire [31:0] wb_redo_msg,
 
@@ -158,7 +158,7 @@ module cm_dma_ring (
 
           if (wb_pick[g]) begin
             wb_queued_q <= 1'b1;
-          end else if (wb_done[g]) begin
+          end else if (wb_done[g] || flr[g] || !enabled[g]) begin
             wb_queued_q <= 1'b0;
           end
 
