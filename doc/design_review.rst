@@ -350,3 +350,14 @@ translation cache were joined to the block.
      - The ring engine and MSI-X withdraw an offered first beat in the
        cycle after it may no longer go, and the posted merge picks again.
      - ats_withdraw, ats_master_off, txa_withdraw, pmux_withdraw
+   * - I5
+     - With posted credits withheld, an FLR of a VF whose shutdown
+       write-back waited in the ring engine finished, the ring was enabled
+       again, and the old write-back then left with the new ring's producer
+       and status. Other FLRs waited for credits they did not need, because
+       a dropped write-back counted as queued until it reached the head.
+     - serious
+     - A write-back of a ring that is disabled or in FLR is cancelled at
+       once, also in the pick register, and its later drop neither ends nor
+       repeats a write-back of the next enable.
+     - rec_msix_early_late

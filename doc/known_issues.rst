@@ -11,13 +11,7 @@ Failing tests
 A test listed here may fail without failing ``make test``; the test runner
 reads this list.
 
-- ``rec_msix_early_late``: with posted header credits withheld for 4,500
-  cycles, eight VFs whose rings shut down get an FLR and re-enable their
-  rings at once. Two FLRs finish after 4,509 cycles although none of their
-  TLPs was taken by the TX arbiter, because a dropped write-back waits in
-  the ring engine's output queue behind other functions' TLPs. A third VF
-  finishes early, and when the credits return its re-enabled ring gets a
-  write-back with producer 0 from before the FLR.
+None.
 
 Features not built
 ==================
@@ -55,7 +49,12 @@ Targets not met or not measured
   cycles. With 3 header credits returned up to 118 cycles late, a read
   completed 2,788 cycles after arrival (``make test-top_credit_starved``).
 - The 4,000-cycle FLR bound likewise assumes that posted credits return.
-  A function with a TLP already taken by the TX arbiter must wait for it.
+  A function with a TLP already taken by the TX arbiter must wait for it
+  (about 4,510 cycles in ``rec_msix_early_late``, where credits come back
+  after 4,500). A dropped ring write still holds its function's FLR until
+  it reaches the head of the ring engine's output queue, so a ring write
+  queued behind another function's TLP that waits for credits would hold
+  the FLR as well. No test reaches that case.
 - The FLR share tests judge each VF over 1,105,920 cycles from ``flr_req``,
   in which a weight-1 VF expects 30 blocks. The loss from ``flr_req`` to
   ``flr_done`` alone is printed but not judged, because most VFs get no
