@@ -148,8 +148,10 @@ module cm_hrt (
   reg [NF-1:0] want_q;  // request pushed last cycle, not yet in claimed_q
   reg [3:0] want_words_q;
   reg [CLAIM_W-1:0] claimed_next[0:NF-1];
-  reg [LW-1:0] held_stay[0:NF-1];
   reg [LW-1:0] held_up[0:NF-1];
+  reg [LW-1:0] held_down[0:NF-1];
+  reg [LW-1:0] held_down2[0:NF-1];
+  reg [LW-1:0] held_next[0:NF-1];
   reg [NF-1:0] above_q;  // pool level above claimed_q
   reg [NF-1:0] avail;  // pool holds words that no request has claimed yet
   reg [NF-1:0] wake_ok;
@@ -377,13 +379,22 @@ module cm_hrt (
   reg  [   3:0] release2_words_q;
   wire [NF-1:0] release_dec = release2_q ? one << release2_func_q : {NF{1'b0}};
 
-  // The allocation decides late in the cycle, so both outcomes of the held
-  // count are formed ahead of it and it only selects one.
+  // The allocation, pick and lane decisions all come late in the cycle, so
+  // every count they can lead to is formed from held_q alone and they only
+  // select one.
   always @(*) begin
     for (f = 0; f < NF; f = f + 1) begin
-      held_stay[f] = held_q[f] - {{(LW - 1) {1'b0}}, pick_dec[f]} - {{(LW - 1) {1'b0}}, lane_dec[f]};
-      held_up[f] = held_q[f] + {{(LW - 1) {1'b0}}, 1'b1} - {{(LW - 1) {1'b0}}, pick_dec[f]} -
-          {{(LW - 1) {1'b0}}, lane_dec[f]};
+      held_up[f]    = held_q[f] + {{(LW - 1) {1'b0}}, 1'b1};
+      held_down[f]  = held_q[f] - {{(LW - 1) {1'b0}}, 1'b1};
+      held_down2[f] = held_q[f] - {{(LW - 2) {1'b0}}, 2'd2};
+      case ({
+        alloc_dec[f], pick_dec[f], lane_dec[f]
+      })
+        3'b100: held_next[f] = held_up[f];
+        3'b001, 3'b010, 3'b111: held_next[f] = held_down[f];
+        3'b011: held_next[f] = held_down2[f];
+        default: held_next[f] = held_q[f];
+      endcase
     end
   end
 
@@ -416,7 +427,7 @@ module cm_hrt (
       hrt_pool_act_func  <= 6'd0;
     end else begin
       for (f = 0; f < NF; f = f + 1) begin
-        held_q[f] <= alloc_dec[f] ? held_up[f] : held_stay[f];
+        held_q[f] <= held_next[f];
         inside_q[f] <= inside_q[f] + {{(INSIDE_W - 1) {1'b0}}, rxd_dec[f]} -
             {{(INSIDE_W - 1) {1'b0}}, done_dec[f]} - {{(INSIDE_W - 1) {1'b0}}, exp_done_dec[f]};
         claimed_q[f] <= claimed_next[f];
