@@ -48,6 +48,14 @@ Targets not met or not measured
   8 completion header and 32 data credits and returns each within 64
   cycles. With 3 header credits returned up to 118 cycles late, a read
   completed 2,788 cycles after arrival (``make test-top_credit_starved``).
+- Whole-design synthesis at the slow corner misses 480 MHz by 1.8 ps on
+  one endpoint of the translation cache (a completion header register into
+  a request slot's function register), while its layout estimate meets the
+  clock with 8 ps (``make synth``). Synthesis trades spare time for area,
+  and between runs on nearly the same RTL the worst unit moved by up to
+  60 ps. Every unit's own layout meets the clock at both corners with
+  232 ps or more (``make pnr``). Four rounds of pipelining took the miss
+  from 170 ps and 187 endpoints to this.
 - The 4,000-cycle FLR bound likewise assumes that posted credits return.
   A function with a TLP already taken by the TX arbiter must wait for it
   (about 4,510 cycles in ``rec_msix_early_late``, where credits come back

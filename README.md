@@ -82,7 +82,7 @@ stands.
 | other VFs' loss after an FLR of the PF, same window | worst VF 2.2% (limit 10%); FLR 2,058 cycles | `make test-rec_flr_share_pf` |
 | FLRs that catch a ring entry staged, numbered or on the TX port | 37 FLRs, 16 with an entry staged, 2 numbered, 5 on the port; every one done within 1,561 cycles | `make test-rec_flr_inflight`, `make test-rec_flr_inflight_ats` |
 | random test, every traffic class at once | 6 seeds of 250,000 cycles, the three correctness properties checked throughout | `make test-rand_s1` to `make test-rand_s6` |
-| whole design at the slow corner, 480 MHz | met, worst unit slack 16.1 ps (`cm_ctl`); the layout estimate meets it with 2 ps; 320,219 cells, 80,311 um^2 | `make synth` |
+| whole design at the slow corner, 480 MHz | misses by 1.8 ps on one endpoint of the translation cache; the layout estimate meets it with 8 ps; 318,650 cells, 80,214 um^2 | `make synth` |
 | formal proofs | 5 full proofs and 1 bounded at 15 cycles, each failing on its planted fault | `make formal`, `make formal-faults` |
 | line and branch coverage of the RTL, without the recovery bench | 99.6% of lines, 98.9% of branches; 4 of 36 cover points not hit | `make coverage` |
 | mutants, deliberate one-line faults | of the 25 rows in CI: 22 killed, 1 proved equivalent, 2 waived; of the 5 rows of the ring engine and MSI-X, 2 killed and 3 surviving, so those units are not in CI yet | `make mutants` |
