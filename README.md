@@ -66,7 +66,7 @@ stands.
 
 | figure | value | make target |
 |---|---|---|
-| tests | 128 passed, 0 failed, 0 known failures | `make test` |
+| tests | 146 passed, 0 failed, 0 known failures | `make test` |
 | delivered blocks matching SHA-256 of a logged window | every block of every test; 20 of 20 in the first proof (PF and VF 1, one source) | `make test-top_first_proof` |
 | output rate, four healthy sources, 33 functions reading | 0.973 bits per cycle over 200,000 cycles (target 0.95) | `make test-top_throughput` |
 | output rate, every VF ring-fed, ATS off | 0.973 bits per cycle | `make test-ring_throughput` |
@@ -83,9 +83,12 @@ stands.
 | FLRs that catch a ring entry staged, numbered or on the TX port | 37 FLRs, 16 with an entry staged, 2 numbered, 5 on the port; every one done within 1,561 cycles | `make test-rec_flr_inflight`, `make test-rec_flr_inflight_ats` |
 | random test, every traffic class at once | 6 seeds of 250,000 cycles, the three correctness properties checked throughout | `make test-rand_s1` to `make test-rand_s6` |
 | whole design at the slow corner, 480 MHz | misses by 1.8 ps on one endpoint of the translation cache; the layout estimate meets it with 8 ps; 318,650 cells, 80,214 um^2 | `make synth` |
+| unit netlists equal to their RTL | 10 of 10 units proved, the largest (`cm_dma`, 76,576 cells) in 29 s | `make equiv` |
+| layout, unit by unit, WC and BC corners | 10 of 10 units routed with no DRC error; worst setup slack 232 ps (`cm_sfe`, WC), worst hold slack 11.1 ps (`cm_pool`, BC); every routed netlist proved equal to its RTL | `make pnr`, `make equiv-routed` |
+| whole netlist from an unknown state in the simulator | control outputs low in reset and known after it; the first-proof test passes on the netlist, 21 blocks matched | `make gl` |
 | formal proofs | 5 full proofs and 1 bounded at 15 cycles, each failing on its planted fault | `make formal`, `make formal-faults` |
 | line and branch coverage of the RTL, without the recovery bench | 99.6% of lines, 98.9% of branches; 4 of 36 cover points not hit | `make coverage` |
-| mutants, deliberate one-line faults | of the 25 rows in CI: 22 killed, 1 proved equivalent, 2 waived; of the 5 rows of the ring engine and MSI-X, 2 killed and 3 surviving, so those units are not in CI yet | `make mutants` |
+| mutants, deliberate one-line faults | of the 25 rows in CI: 22 killed, 1 proved equivalent, 2 waived; of the 5 rows of the ring engine and MSI-X, 3 killed and 2 surviving (M27, M29), so those units are not in CI yet | `make mutants` |
 | translation protocol models | three models, no error, largest 1.1 million states in 55 s | `make model` |
 
 ## Use
