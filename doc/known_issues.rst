@@ -146,7 +146,7 @@ limits:
   folder unless the bench is built first and both run with ``VL_BUILT=1``,
   as ``make coverage`` does.
 - When one process makes two non-blocking writes to a variable in the same
-  time step, Verilator keeps the first (Verilator issue 8346). A driver
+  time step, Verilator keeps the first. A driver
   must not clear a signal at the end of one transfer and set it again for
   the next in the same step, which is why the review bench clears its RX
   bus on the falling edge.
