@@ -1007,3 +1007,53 @@ task automatic test_ats_master_off();
   quiesce(30000);
   atc_counters(0);
 endtask
+
+// ATS_CREDITS_ZERO
+// Non-posted header and posted data credits start at zero, so the first
+// translation requests and ring writes wait until the limits move. The
+// non-posted data limit stays at zero, because a translation request carries
+// no data and must not wait for it.
+task automatic test_ats_credits_zero();
+  int f = 3;
+  longint start;
+  ring_credits();
+  ctrl.credit_inf[CRED_PD]   = 0;
+  ctrl.credit_init[CRED_PD]  = 0;
+  ctrl.credit_inf[CRED_NPH]  = 0;
+  ctrl.credit_init[CRED_NPH] = 0;
+  ctrl.credit_inf[CRED_NPD]  = 0;
+  ctrl.credit_init[CRED_NPD] = 0;
+  boot(16'h0100);
+  agent.latency_min = 20;
+  agent.latency_max = 200;
+  wait_healthy(20000);
+  ats_ring(f, 9, 16);
+  traffic_on = 1;
+  fork
+    ring[f].run(vif.cycle + 10000000);
+  join_none
+
+  // Nothing leaves while both limits stay at zero
+  repeat (3000) @(posedge clk);
+  check(agent.requests_seen == 0, $sformatf(
+        "ats_credits_zero: %0d translation requests with no header credit", agent.requests_seen));
+  check(host.ring[f].entries == 0, $sformatf(
+        "ats_credits_zero: %0d ring entries with no posted data credit", host.ring[f].entries));
+
+  // Header credits only: requests leave, ring writes still wait
+  ctrl.limit[CRED_NPH] = 2;
+  start = vif.cycle;
+  while (agent.requests_seen == 0 && vif.cycle < start + 2000) @(posedge clk);
+  check(agent.requests_seen > 0,
+        "ats_credits_zero: no translation request after NPH credits returned");
+  repeat (2000) @(posedge clk);
+  check(host.ring[f].entries == 0, $sformatf(
+        "ats_credits_zero: %0d ring entries with no posted data credit", host.ring[f].entries));
+
+  // Data credits return, and the ring goes on
+  ctrl.limit[CRED_PD] = 64;
+  wait_entries(f, 200, 100000, "ats_credits_zero after the data credits returned");
+  quiesce(30000);
+  ring_counters(f);
+  atc_counters(0);
+endtask

@@ -69,6 +69,7 @@ module tb_top;
       "ats_random": test_ats_random();
       "ats_withdraw": test_ats_withdraw();
       "ats_master_off": test_ats_master_off();
+      "ats_credits_zero": test_ats_credits_zero();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

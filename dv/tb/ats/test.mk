@@ -101,3 +101,10 @@ ats_master_off.top := tb_top
 ats_master_off.seed := 71
 ats_master_off.args := +TEST=ats_master_off +MAX_CYCLES=600000
 ats_master_off.post := $(ATS_CHECK) --min-blocks 100
+
+TESTS += ats_credits_zero
+ats_credits_zero.files := $(ATS_FILES)
+ats_credits_zero.top := tb_top
+ats_credits_zero.seed := 72
+ats_credits_zero.args := +TEST=ats_credits_zero +MAX_CYCLES=600000
+ats_credits_zero.post := $(ATS_CHECK) --min-blocks 100

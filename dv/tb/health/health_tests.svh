@@ -761,3 +761,69 @@ task automatic test_hl_stats();
       digests, pool_words, ctrl.window_cpls, ref_model.busy_total, ref_model.expired_cpls,
       err_log.size(), host.ring[1].stat_entries + host.ring[2].stat_entries, host.messages_seen);
 endtask
+
+// HL_MASTER_OFF
+// A source state change and a failed known-answer test while PF bus
+// mastering is off stay pending until it returns
+task automatic test_hl_master_off();
+  bit [31:0] pba;
+  longint took;
+  int vector0;
+  int vector1;
+  ctrl.expect_internal(0, CM_ERR_UNCORR_INT, 1);
+  boot(16'h0500);
+  random_backpressure();
+  pf_msix_on();
+  wait_healthy(SRC_ALL, 20000);
+  repeat (500) @(posedge clk);
+  write_reg(0, CM_SRC_EVENT, 32'hF);
+  vector0 = pf_messages(0);
+  vector1 = pf_messages(1);
+  peek_reg(0, CM_PBA_LO, pba);
+  check(pba[1:0] == 2'b00, $sformatf("hl_master_off: PF PBA %h before the events", pba));
+
+  // Reads drain the pools, because a rerun waits for the windows in flight
+  traffic_on = 1;
+  guest[3].max_inflight = 3;
+  fork
+    keep_reads(3);
+  join_none
+  repeat (2000) @(posedge clk);
+
+  // Events with bus mastering off
+  vif.bus_master_en[0] = 1'b0;
+  repeat (50) @(posedge clk);
+  set_sources(SRC_ALL, 0);
+  repeat (1500) @(posedge clk);
+  ctrl.old_words_ok = 1;
+  kat_break(1);
+  write_reg(0, CM_CND_CTRL, 32'h1 << CM_CND_CTRL_KAT_RUN);
+  kat_result(4'b0100, "hl_master_off: rerun with bus mastering off", took);
+  set_sources(SRC_ALL, 100);
+  @(negedge clk);
+  noise.source[1].stuck = 1;
+  wait_state(1, CM_SRC_FAILED, 8000);
+  repeat (2000) @(posedge clk);
+  check(pf_messages(0) == vector0 && pf_messages(1) == vector1, $sformatf(
+        "hl_master_off: %0d vector 0 and %0d vector 1 messages with bus mastering off",
+        pf_messages(
+            0
+        ) - vector0,
+        pf_messages(
+            1
+        ) - vector1
+        ));
+  peek_reg(0, CM_PBA_LO, pba);
+  check(pba[1:0] == 2'b11, $sformatf("hl_master_off: PF PBA %h with bus mastering off", pba));
+
+  // Each pending vector is sent once when bus mastering returns
+  vif.bus_master_en[0] = 1'b1;
+  wait_pf_messages(0, vector0 + 1, 1000, "hl_master_off: bus mastering back");
+  wait_pf_messages(1, vector1 + 1, 1000, "hl_master_off: bus mastering back");
+  peek_reg(0, CM_PBA_LO, pba);
+  check(pba[1:0] == 2'b00, $sformatf("hl_master_off: PF PBA %h after the messages", pba));
+  traffic_on = 0;
+  quiesce(30000);
+  kat_break(0);
+  $display("hl_master_off: PF vector 0 and vector 1 held with bus mastering off, sent once after");
+endtask

@@ -241,6 +241,7 @@ module tb_top;
       "hl_kat": test_hl_kat();
       "hl_errors": test_hl_errors();
       "hl_stats": test_hl_stats();
+      "hl_master_off": test_hl_master_off();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -35,3 +35,10 @@ hl_stats.top := tb_top
 hl_stats.seed := 65
 hl_stats.args := +TEST=hl_stats +MAX_CYCLES=200000
 hl_stats.post := $(HEALTH_CHECK) --min-blocks 40
+
+TESTS += hl_master_off
+hl_master_off.files := $(HEALTH_FILES)
+hl_master_off.top := tb_top
+hl_master_off.seed := 66
+hl_master_off.args := +TEST=hl_master_off +MAX_CYCLES=100000
+hl_master_off.post := $(HEALTH_CHECK) --min-blocks 3
