@@ -16,13 +16,13 @@ None.
 Features not built
 ==================
 
-- ``make coverage`` runs outside CI. A full run took over 28 minutes here,
-  most of it compiling the recovery bench, and it fails because four cover
-  points are not hit: ``c_msix_bus_master_off`` (a PF event while PF bus
-  mastering is off), ``c_pd_zero``, ``c_nph_zero`` and ``c_npd_zero``
-  (posted data and non-posted credits at zero while a TLP waits). Without
-  the recovery bench, line coverage of the RTL is 99.6% and branch coverage
-  98.9%. The test plan lists the uncovered branches.
+- ``make coverage`` runs outside CI, because a full run took over 28
+  minutes here, most of it compiling the recovery bench. Without the
+  recovery bench, line coverage of the RTL is 99.6% and branch coverage
+  98.9%. The four cover points that no test reached in that run are hit by
+  ``ats_credits_zero`` and ``hl_master_off`` in their own Verilator runs,
+  but the whole target has not been run since. The test plan lists the
+  uncovered branches.
 - ``make pnr``, ``make equiv``, ``make equiv-routed`` and ``make gl`` run
   outside CI, as a release step. The layout goes unit by unit (see the
   layout notes in ``pnr/``).

@@ -433,6 +433,11 @@ queued ahead of completions that are still waiting at the host.
      - ATS enable falls while a translated write waits behind held posted
        credits: after the fall a translated write of that VF may appear only
        within the 9 beats the posted port had already taken
+   * - ats_credits_zero
+     - posted data, non-posted header and non-posted data credits start
+       finite at zero: no translation request and no ring entry appear,
+       requests leave once header credits return, ring writes wait for
+       posted data credits, then 200 entries match the reference
    * - ats_master_off
      - an unmasked vector's message waits behind held posted credits when
        bus mastering goes off: no message within the same 9-beat bound, the
@@ -499,6 +504,11 @@ post-check runs after each test.
        pending bit, lowest function first. A ring shutdown reaches the
        VF's vector 1 and never the error port. GLB_ERR_SENT and GLB_ERR_OVF
        match the records.
+   * - hl_master_off
+     - a failed known-answer rerun and a source going to DEGRADED and FAILED
+       while PF bus mastering is off: no PF message, PBA bits 1:0 read 1,
+       and once bus mastering returns each vector sends exactly one message
+       and its pending bit clears
    * - hl_stats
      - held, busy and expired reads, rings with threshold messages, a
        double error, a quarantine, bad requests and an unexpected
@@ -593,7 +603,8 @@ the tests we expect to hit it where none does yet.
      - a finite credit type has nothing left while a TLP of its class waits
        at the head of its port
      - PH: ats_dr1, ats_r4, rec_flr_wb. CPLH and CPLD: top_credit_starved,
-       top_read_bound. PD, NPH and NPD: none yet
+       top_read_bound. PD, NPH and NPD: ats_credits_zero (NPD only with a
+       finite limit of zero, because no request of the block carries data)
    * - c_inval_full_pending
      - the invalidate queue is full while ITags wait in pending bits
      - ats_r4
@@ -613,8 +624,7 @@ the tests we expect to hit it where none does yet.
      - msix_table, ring_mixed_s1, ats_master_off
    * - c_msix_bus_master_off
      - a message event for a function with bus mastering off
-     - none yet (needs a PF health or error event while PF bus mastering
-       is off)
+     - hl_master_off
    * - c_msix_pending_sent
      - a message is sent for a pending bit that had waited on a mask, a
        disable or bus mastering
@@ -655,7 +665,6 @@ Not covered yet
 
 - A final lookup aimed at the exact cycle of a clear (P2) from the top-level
   ports. The cache bench covers it cycle by cycle (atc_p2).
-- The four cover points that no test hits (see Cover points).
 
 Formal proofs
 =============

@@ -87,7 +87,7 @@ stands.
 | layout, unit by unit, WC and BC corners | 10 of 10 units routed with no DRC error; worst setup slack 232 ps (`cm_sfe`, WC), worst hold slack 11.1 ps (`cm_pool`, BC); every routed netlist proved equal to its RTL | `make pnr`, `make equiv-routed` |
 | whole netlist from an unknown state in the simulator | control outputs low in reset and known after it; the first-proof test passes on the netlist, 21 blocks matched | `make gl` |
 | formal proofs | 5 full proofs and 1 bounded at 15 cycles, each failing on its planted fault | `make formal`, `make formal-faults` |
-| line and branch coverage of the RTL, without the recovery bench | 99.6% of lines, 98.9% of branches; 4 of 36 cover points not hit | `make coverage` |
+| line and branch coverage of the RTL, without the recovery bench | 99.6% of lines, 98.9% of branches; 32 of 36 cover points hit in that run, the other 4 by two later tests run alone | `make coverage` |
 | mutants, deliberate one-line faults | of the 25 rows in CI: 22 killed, 1 proved equivalent, 2 waived; of the 5 rows of the ring engine and MSI-X, 3 killed and 2 surviving (M27, M29), so those units are not in CI yet | `make mutants` |
 | translation protocol models | three models, no error, largest 1.1 million states in 55 s | `make model` |
 
