@@ -66,7 +66,7 @@ stands.
 
 | figure | value | make target |
 |---|---|---|
-| tests | 146 passed, 0 failed, 0 known failures | `make test` |
+| tests | 148 passed, 0 failed, 0 known failures | `make test` |
 | delivered blocks matching SHA-256 of a logged window | every block of every test; 20 of 20 in the first proof (PF and VF 1, one source) | `make test-top_first_proof` |
 | output rate, four healthy sources, 33 functions reading | 0.973 bits per cycle over 200,000 cycles (target 0.95) | `make test-top_throughput` |
 | output rate, every VF ring-fed, ATS off | 0.973 bits per cycle | `make test-ring_throughput` |
