@@ -1,88 +1,148 @@
 // DMA ring engine: one ring per VF, 64-byte entries from the pools.
 module cm_dma (
-    input wire clk,
-    input wire rst_n,
-
-    // REGISTER BUS
-    input  wire        rb_valid,
-    input  wire        rb_write,
-    input  wire [31:0] rb_wdata,
-    input  wire [ 3:0] rb_be,
-    input  wire [ 5:0] rb_func,
-    input  wire [15:0] rb_addr,
-    output reg         dma_rb_hit,
-    output reg  [31:0] dma_rb_rdata,
-
-    // SIDEBAND AND FUNCTION CONTROL
-    // The PF has no ring, so bit 0 of the per-function inputs is unused.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [32:0] bus_master_en,
-    input  wire [32:0] ats_en,         // registered once at the top
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [32:0] ctl_flr_busy,
-    output wire [32:0] dma_flr_done,
-
-    // POOL MANAGER
-    output wire        dma_pool_req_valid,
-    input  wire        pool_dma_req_ready,
-    output wire [ 5:0] dma_pool_req_func,
-    input  wire        pool_dma_gnt_valid,
-    input  wire        pool_dma_gnt_ok,
-    input  wire        pool_dma_word_valid,
-    input  wire [31:0] pool_dma_word_data,
-    input  wire        pool_dma_word_bad,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [32:0] pool_dma_avail,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [32:0] dma_pool_ring_on,
-
-    // TRANSLATION CACHE
-    output wire        dma_atc_lk_valid,
-    input  wire        atc_dma_lk_ready,
-    output wire [ 1:0] dma_atc_lk_kind,
-    output wire [ 5:0] dma_atc_lk_func,
-    output wire [51:0] dma_atc_lk_page,
-    // Answers follow their requests by exactly two cycles, and numbers retire
-    // in queue order, so the answer valid and the number are left to the checker.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire        atc_dma_an_valid,
-    input  wire        atc_dma_an_hit,
-    input  wire        atc_dma_an_untr,
-    input  wire [51:0] atc_dma_an_addr,
-    input  wire [ 7:0] atc_dma_an_seq,
-    input  wire [32:0] atc_dma_fill,
-    input  wire [32:0] atc_dma_clear,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire        atc_dma_stop_valid,
-    input  wire [ 5:0] atc_dma_stop_func,
-    input  wire [ 2:0] atc_dma_stop_cause,
-    input  wire [51:0] atc_dma_stop_page,
-    output wire [32:0] dma_atc_ring_on,
-    output wire [ 7:0] dma_atc_oldest,
-
-    // MSI-X
-    output wire       dma_msix_valid,
-    output wire [5:0] dma_msix_func,
-    output wire       dma_msix_vec,
-
-    // TX ARBITER, POSTED
-    output wire         dma_txa_valid,
-    input  wire         txa_dma_ready,
-    output wire         dma_txa_sop,
-    output wire         dma_txa_eop,
-    output wire [127:0] dma_txa_data
+    clk,
+    rst_n,
+    rb_valid,
+    rb_write,
+    rb_wdata,
+    rb_be,
+    rb_func,
+    rb_addr,
+    dma_rb_hit,
+    dma_rb_rdata,
+    bus_master_en,
+    ats_en,
+    ctl_flr_busy,
+    dma_flr_done,
+    dma_pool_req_valid,
+    pool_dma_req_ready,
+    dma_pool_req_func,
+    pool_dma_gnt_valid,
+    pool_dma_gnt_ok,
+    pool_dma_word_valid,
+    pool_dma_word_data,
+    pool_dma_word_bad,
+    pool_dma_avail,
+    dma_pool_ring_on,
+    dma_atc_lk_valid,
+    atc_dma_lk_ready,
+    dma_atc_lk_kind,
+    dma_atc_lk_func,
+    dma_atc_lk_page,
+    atc_dma_an_valid,
+    atc_dma_an_hit,
+    atc_dma_an_untr,
+    atc_dma_an_addr,
+    atc_dma_an_seq,
+    atc_dma_fill,
+    atc_dma_clear,
+    atc_dma_stop_valid,
+    atc_dma_stop_func,
+    atc_dma_stop_cause,
+    atc_dma_stop_page,
+    dma_atc_ring_on,
+    dma_atc_oldest,
+    dma_msix_valid,
+    dma_msix_func,
+    dma_msix_vec,
+    dma_txa_valid,
+    txa_dma_ready,
+    dma_txa_sop,
+    dma_txa_eop,
+    dma_txa_data
 );
 
   // The shared include files hold more fields than one module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
+  `include "cm_regs.vh"
+  `include "cm_tlp.vh"
+  `include "cm_dma.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NR = CM_NVF;
+  localparam NF = CM_NFUNC;
+  localparam NR = CM_DMA_RINGS;
+  localparam RW = CM_DMA_RING_W;
   localparam IW = CM_RING_IDX_W;
-  localparam [1:0] LK_PROBE = 2'd0;
-  localparam [1:0] LK_FINAL = 2'd1;
-  localparam [1:0] LK_PREFETCH = 2'd2;
+  localparam PW = CM_DMA_RING_PAGE_W;
+  localparam LK_KIND_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // REGISTER BUS
+  input wire rb_valid;
+  input wire rb_write;
+  input wire [31:0] rb_wdata;
+  input wire [3:0] rb_be;
+  input wire [CM_FUNC_W-1:0] rb_func;
+  input wire [CM_RB_AW-1:0] rb_addr;
+  output reg dma_rb_hit;
+  output reg [31:0] dma_rb_rdata;
+
+  // SIDEBAND AND FUNCTION CONTROL
+  // The PF has no ring, so bit 0 of the per-function inputs is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NF-1:0] bus_master_en;
+  input wire [NF-1:0] ats_en;  // registered once at the top
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [NF-1:0] ctl_flr_busy;
+  output wire [NF-1:0] dma_flr_done;
+
+  // POOL MANAGER
+  output wire dma_pool_req_valid;
+  input wire pool_dma_req_ready;
+  output wire [CM_FUNC_W-1:0] dma_pool_req_func;
+  input wire pool_dma_gnt_valid;
+  input wire pool_dma_gnt_ok;
+  input wire pool_dma_word_valid;
+  input wire [CM_WORD_W-1:0] pool_dma_word_data;
+  input wire pool_dma_word_bad;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NF-1:0] pool_dma_avail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [NF-1:0] dma_pool_ring_on;
+
+  // TRANSLATION CACHE
+  output wire dma_atc_lk_valid;
+  input wire atc_dma_lk_ready;
+  output wire [LK_KIND_W-1:0] dma_atc_lk_kind;
+  output wire [CM_FUNC_W-1:0] dma_atc_lk_func;
+  output wire [CM_PAGE_W-1:0] dma_atc_lk_page;
+  // Answers follow their requests by exactly two cycles, and numbers retire
+  // in queue order, so the answer valid and the number are left to the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire atc_dma_an_valid;
+  input wire atc_dma_an_hit;
+  input wire atc_dma_an_untr;
+  input wire [CM_PAGE_W-1:0] atc_dma_an_addr;
+  input wire [CM_WSEQ_W-1:0] atc_dma_an_seq;
+  input wire [NF-1:0] atc_dma_fill;
+  input wire [NF-1:0] atc_dma_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire atc_dma_stop_valid;
+  input wire [CM_FUNC_W-1:0] atc_dma_stop_func;
+  input wire [CM_DMA_CAUSE_W-1:0] atc_dma_stop_cause;
+  input wire [CM_PAGE_W-1:0] atc_dma_stop_page;
+  output wire [NF-1:0] dma_atc_ring_on;
+  output wire [CM_WSEQ_W-1:0] dma_atc_oldest;
+
+  // MSI-X
+  output wire dma_msix_valid;
+  output wire [CM_FUNC_W-1:0] dma_msix_func;
+  output wire dma_msix_vec;
+
+  // TX ARBITER, POSTED
+  output wire dma_txa_valid;
+  input wire txa_dma_ready;
+  output wire dma_txa_sop;
+  output wire dma_txa_eop;
+  output wire [CM_BEAT_W-1:0] dma_txa_data;
+
+  localparam [LK_KIND_W-1:0] LK_PROBE = 2'd0;
+  localparam [LK_KIND_W-1:0] LK_FINAL = 2'd1;
+  localparam [LK_KIND_W-1:0] LK_PREFETCH = 2'd2;
+  localparam [CM_RING_K_W-1:0] PAGE_K = CM_DMA_PAGE_LO;
 
   // SIDEBAND INPUTS
   reg [NR-1:0] bus_master_q;
@@ -112,22 +172,22 @@ module cm_dma (
   wire [NR-1:0] start;
   wire [NR-1:0] shut;
   wire [NR-1:0] full;
-  wire [1855:0] base_flat;
-  wire [127:0] size_flat;
-  wire [447:0] prod_flat;
-  wire [1951:0] wb_flat;
-  wire [479:0] thresh_flat;
-  wire [159:0] status_flat;
+  wire [NR*CM_DMA_LINE_W-1:0] base_flat;
+  wire [NR*CM_RING_K_W-1:0] size_flat;
+  wire [NR*IW-1:0] prod_flat;
+  wire [NR*CM_DMA_WB_ADDR_W-1:0] wb_flat;
+  wire [NR*CM_RING_THRESH_W-1:0] thresh_flat;
+  wire [NR*CM_DMA_STATUS_W-1:0] status_flat;
   wire [NR-1:0] take_data;
   wire [NR-1:0] take_wb;
-  wire [4:0] send_ring;
+  wire [RW-1:0] send_ring;
   wire [NR-1:0] msg;
   wire [NR-1:0] stage_discard;
   wire [NR-1:0] out_discard;
   wire [NR-1:0] xlat_wait;
 
-  wire [4:0] stop_ring = atc_dma_stop_func[4:0] - 5'd1;
-  wire stop_valid = atc_dma_stop_valid && (atc_dma_stop_func != 6'd0) && (atc_dma_stop_func <= NR);
+  wire [RW-1:0] stop_ring = cm_dma_ring_of(atc_dma_stop_func);
+  wire stop_valid = atc_dma_stop_valid && (atc_dma_stop_func != {CM_FUNC_W{1'b0}}) && (atc_dma_stop_func <= NR);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,21 +314,21 @@ module cm_dma (
   // ENTRY SCHEDULER
   // The pick is registered before the staging buffer takes it. The ring is
   // marked in flight at the pick, and its producer cannot move until then.
-  wire          alloc_ready;
-  wire          sched_valid;
-  wire [NR-1:0] sched_grant;
-  wire [   4:0] sched_ring;
-  reg           pick_valid_q;
-  reg  [   4:0] pick_ring_q;
-  wire          pick_go = sched_valid && !pick_valid_q;
-  wire          pick_drop = pick_valid_q && kill_data[pick_ring_q];
-  wire          alloc_go = pick_valid_q && (alloc_ready || pick_drop);
-  wire [  57:0] pick_base = base_flat[pick_ring_q*58+:58];
-  wire [IW-1:0] pick_prod = prod_flat[pick_ring_q*IW+:IW];
+  wire                     alloc_ready;
+  wire                     sched_valid;
+  wire [           NR-1:0] sched_grant;
+  wire [           RW-1:0] sched_ring;
+  reg                      pick_valid_q;
+  reg  [           RW-1:0] pick_ring_q;
+  wire                     pick_go = sched_valid && !pick_valid_q;
+  wire                     pick_drop = pick_valid_q && kill_data[pick_ring_q];
+  wire                     alloc_go = pick_valid_q && (alloc_ready || pick_drop);
+  wire [CM_DMA_LINE_W-1:0] pick_base = base_flat[pick_ring_q*CM_DMA_LINE_W+:CM_DMA_LINE_W];
+  wire [           IW-1:0] pick_prod = prod_flat[pick_ring_q*IW+:IW];
 
   cm_dma_pick #(
       .N (NR),
-      .IW(5)
+      .IW(RW)
   ) u_sched (
       .clk  (clk),
       .rst_n(rst_n),
@@ -282,7 +342,7 @@ module cm_dma (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q <= 1'b0;
-      pick_ring_q  <= 5'd0;
+      pick_ring_q  <= {RW{1'b0}};
     end else if (pick_go) begin
       pick_valid_q <= 1'b1;
       pick_ring_q  <= sched_ring;
@@ -292,33 +352,33 @@ module cm_dma (
   end
 
   assign alloc = pick_go ? sched_grant : {NR{1'b0}};
-  assign pick_end = pick_drop ? ({{(NR - 1) {1'b0}}, 1'b1} << pick_ring_q) : {NR{1'b0}};
+  assign pick_end = pick_drop ? cm_dma_ring_bit(pick_ring_q) : {NR{1'b0}};
 
   // STAGING
-  wire          final_valid;
-  wire [   4:0] final_ring;
-  wire [  51:0] final_page;
-  wire          final_take;
-  reg           final_answer;
-  wire          queue_room;
-  wire          final_reserve;
-  wire          entry_valid;
-  wire [   4:0] entry_ring;
-  wire          entry_buf;
-  wire [  57:0] entry_addr;
-  wire [   1:0] entry_at;
-  wire          entry_numbered;
-  wire          entry_killed;
-  wire          release_valid;
-  wire          release_buf;
-  wire [1023:0] buf_data;
+  wire                                  final_valid;
+  wire [                        RW-1:0] final_ring;
+  wire [                 CM_PAGE_W-1:0] final_page;
+  wire                                  final_take;
+  reg                                   final_answer;
+  wire                                  queue_room;
+  wire                                  final_reserve;
+  wire                                  entry_valid;
+  wire [                        RW-1:0] entry_ring;
+  wire                                  entry_buf;
+  wire [             CM_DMA_LINE_W-1:0] entry_addr;
+  wire [               CM_DMA_AT_W-1:0] entry_at;
+  wire                                  entry_numbered;
+  wire                                  entry_killed;
+  wire                                  release_valid;
+  wire                                  release_buf;
+  wire [CM_DMA_BUFS*CM_DMA_ENTRY_W-1:0] buf_data;
 
   cm_dma_stage u_stage (
       .clk                (clk),
       .rst_n              (rst_n),
       .alloc_valid        (pick_valid_q && !pick_drop),
       .alloc_ring         (pick_ring_q),
-      .alloc_iova         (pick_base | {{(58 - IW) {1'b0}}, pick_prod}),
+      .alloc_iova         (pick_base | {{(CM_DMA_LINE_W - IW) {1'b0}}, pick_prod}),
       .alloc_ready        (alloc_ready),
       .dma_pool_req_valid (dma_pool_req_valid),
       .pool_dma_req_ready (pool_dma_req_ready),
@@ -359,20 +419,20 @@ module cm_dma (
   // LOOKUP PORT
   // Final lookups go first so staged entries leave, then probes, then
   // prefetches. The request register holds until the cache takes it.
-  reg         lk_valid_q;
-  reg  [ 1:0] lk_kind_q;
-  reg  [ 4:0] lk_ring_q;
-  reg  [51:0] lk_page_q;
-  wire        probe_valid;
-  wire [ 4:0] probe_ring;
-  wire        prefetch_valid;
-  wire [ 4:0] prefetch_ring;
-  wire        lk_load = !lk_valid_q || atc_dma_lk_ready;
-  wire        probe_go = lk_load && !final_valid && probe_valid;
-  reg         prefetch_hold_q;
-  reg  [ 4:0] prefetch_hold_ring_q;
-  wire        prefetch_pick_go = prefetch_valid && !prefetch_hold_q;
-  wire        prefetch_go = lk_load && !final_valid && !probe_valid && prefetch_hold_q;
+  reg                  lk_valid_q;
+  reg  [LK_KIND_W-1:0] lk_kind_q;
+  reg  [       RW-1:0] lk_ring_q;
+  reg  [CM_PAGE_W-1:0] lk_page_q;
+  wire                 probe_valid;
+  wire [       RW-1:0] probe_ring;
+  wire                 prefetch_valid;
+  wire [       RW-1:0] prefetch_ring;
+  wire                 lk_load = !lk_valid_q || atc_dma_lk_ready;
+  wire                 probe_go = lk_load && !final_valid && probe_valid;
+  reg                  prefetch_hold_q;
+  reg  [       RW-1:0] prefetch_hold_ring_q;
+  wire                 prefetch_pick_go = prefetch_valid && !prefetch_hold_q;
+  wire                 prefetch_go = lk_load && !final_valid && !probe_valid && prefetch_hold_q;
 
   assign final_take = lk_load && final_valid;
 
@@ -381,7 +441,7 @@ module cm_dma (
 
   cm_dma_pick #(
       .N (NR),
-      .IW(5)
+      .IW(RW)
   ) u_probe_pick (
       .clk  (clk),
       .rst_n(rst_n),
@@ -394,7 +454,7 @@ module cm_dma (
 
   cm_dma_pick #(
       .N (NR),
-      .IW(5)
+      .IW(RW)
   ) u_prefetch_pick (
       .clk  (clk),
       .rst_n(rst_n),
@@ -412,7 +472,7 @@ module cm_dma (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefetch_hold_q      <= 1'b0;
-      prefetch_hold_ring_q <= 5'd0;
+      prefetch_hold_ring_q <= {RW{1'b0}};
     end else if (prefetch_pick_go) begin
       prefetch_hold_q      <= 1'b1;
       prefetch_hold_ring_q <= prefetch_ring;
@@ -424,22 +484,22 @@ module cm_dma (
   assign prefetch_load = prefetch_pick_go ? prefetch_grant : {NR{1'b0}};
 
   // The ring base is aligned to the ring size, so index bits OR into it.
-  wire [51:0] probe_base = base_flat[probe_ring*58+6+:52];
-  wire [ 7:0] probe_index = prod_flat[probe_ring*IW+6+:8];
-  wire [51:0] prefetch_base = base_flat[prefetch_hold_ring_q*58+6+:52];
-  wire [ 7:0] prefetch_index = prod_flat[prefetch_hold_ring_q*IW+6+:8];
-  wire [ 3:0] prefetch_size = size_flat[prefetch_hold_ring_q*4+:4];
-  wire [ 7:0] prefetch_mask = ~(8'hFF << (prefetch_size - 4'd6));
-  wire [ 7:0] prefetch_next = (prefetch_index + 8'd1) & prefetch_mask;
-  wire [51:0] probe_page = probe_base | {44'd0, probe_index};
-  wire [51:0] prefetch_page = prefetch_base | {44'd0, prefetch_next};
+  wire [CM_PAGE_W-1:0] probe_base = base_flat[probe_ring*CM_DMA_LINE_W+CM_DMA_PAGE_LO+:CM_PAGE_W];
+  wire [PW-1:0] probe_index = prod_flat[probe_ring*IW+CM_DMA_PAGE_LO+:PW];
+  wire [CM_PAGE_W-1:0] prefetch_base = base_flat[prefetch_hold_ring_q*CM_DMA_LINE_W+CM_DMA_PAGE_LO+:CM_PAGE_W];
+  wire [PW-1:0] prefetch_index = prod_flat[prefetch_hold_ring_q*IW+CM_DMA_PAGE_LO+:PW];
+  wire [CM_RING_K_W-1:0] prefetch_size = size_flat[prefetch_hold_ring_q*CM_RING_K_W+:CM_RING_K_W];
+  wire [PW-1:0] prefetch_mask = ~({PW{1'b1}} << (prefetch_size - PAGE_K));
+  wire [PW-1:0] prefetch_next = (prefetch_index + 1'b1) & prefetch_mask;
+  wire [CM_PAGE_W-1:0] probe_page = probe_base | {{(CM_PAGE_W - PW) {1'b0}}, probe_index};
+  wire [CM_PAGE_W-1:0] prefetch_page = prefetch_base | {{(CM_PAGE_W - PW) {1'b0}}, prefetch_next};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk_valid_q <= 1'b0;
       lk_kind_q  <= LK_PROBE;
-      lk_ring_q  <= 5'd0;
-      lk_page_q  <= 52'd0;
+      lk_ring_q  <= {RW{1'b0}};
+      lk_page_q  <= {CM_PAGE_W{1'b0}};
     end else if (lk_load) begin
       lk_valid_q <= final_valid || probe_valid || prefetch_hold_q;
       if (final_valid) begin
@@ -460,26 +520,26 @@ module cm_dma (
 
   assign dma_atc_lk_valid = lk_valid_q;
   assign dma_atc_lk_kind  = lk_kind_q;
-  assign dma_atc_lk_func  = {1'b0, lk_ring_q} + 6'd1;
+  assign dma_atc_lk_func  = cm_dma_func_of(lk_ring_q);
   assign dma_atc_lk_page  = lk_page_q;
 
   // ANSWERS
   // Every accepted request is answered exactly two cycles later.
-  reg       answer_valid_s1;
-  reg [1:0] answer_kind_s1;
-  reg [4:0] answer_ring_s1;
-  reg       answer_valid_s2;
-  reg [1:0] answer_kind_s2;
-  reg [4:0] answer_ring_s2;
+  reg                 answer_valid_s1;
+  reg [LK_KIND_W-1:0] answer_kind_s1;
+  reg [       RW-1:0] answer_ring_s1;
+  reg                 answer_valid_s2;
+  reg [LK_KIND_W-1:0] answer_kind_s2;
+  reg [       RW-1:0] answer_ring_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answer_valid_s1 <= 1'b0;
       answer_kind_s1  <= LK_PROBE;
-      answer_ring_s1  <= 5'd0;
+      answer_ring_s1  <= {RW{1'b0}};
       answer_valid_s2 <= 1'b0;
       answer_kind_s2  <= LK_PROBE;
-      answer_ring_s2  <= 5'd0;
+      answer_ring_s2  <= {RW{1'b0}};
     end else begin
       answer_valid_s1 <= lk_valid_q && atc_dma_lk_ready;
       answer_kind_s1  <= lk_kind_q;
@@ -505,19 +565,19 @@ module cm_dma (
   // takes it, one cycle later. A held pick is cancelled when its ring is
   // disabled or enters FLR, because the fields read later would be those of
   // the next enable.
-  wire       wb_pick_valid;
-  wire [4:0] wb_pick_ring;
-  wire       wb_accept;
-  reg        wb_hold_q;
-  reg  [4:0] wb_hold_ring_q;
-  wire       wb_pick_go = wb_pick_valid && !wb_hold_q;
-  wire       wb_hold_cancel = wb_hold_q && cancel_wb[wb_hold_ring_q];
+  wire          wb_pick_valid;
+  wire [RW-1:0] wb_pick_ring;
+  wire          wb_accept;
+  reg           wb_hold_q;
+  reg  [RW-1:0] wb_hold_ring_q;
+  wire          wb_pick_go = wb_pick_valid && !wb_hold_q;
+  wire          wb_hold_cancel = wb_hold_q && cancel_wb[wb_hold_ring_q];
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The queue takes the ring number only.
   cm_dma_pick #(
       .N (NR),
-      .IW(5)
+      .IW(RW)
   ) u_wb_pick (
       .clk  (clk),
       .rst_n(rst_n),
@@ -532,7 +592,7 @@ module cm_dma (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_hold_q      <= 1'b0;
-      wb_hold_ring_q <= 5'd0;
+      wb_hold_ring_q <= {RW{1'b0}};
     end else if (wb_pick_go) begin
       wb_hold_q      <= 1'b1;
       wb_hold_ring_q <= wb_pick_ring;
@@ -541,7 +601,7 @@ module cm_dma (
     end
   end
 
-  assign wb_pick = wb_accept ? ({{(NR - 1) {1'b0}}, 1'b1} << wb_hold_ring_q) : {NR{1'b0}};
+  assign wb_pick = wb_accept ? cm_dma_ring_bit(wb_hold_ring_q) : {NR{1'b0}};
 
   // OUTPUT QUEUE AND SENDER
   cm_dma_out u_out (
@@ -558,9 +618,9 @@ module cm_dma (
       .stage_room    (queue_room),
       .wb_valid      (wb_hold_q && !wb_hold_cancel),
       .wb_ring       (wb_hold_ring_q),
-      .wb_addr       (wb_flat[wb_hold_ring_q*61+:61]),
+      .wb_addr       (wb_flat[wb_hold_ring_q*CM_DMA_WB_ADDR_W+:CM_DMA_WB_ADDR_W]),
       .wb_prod       (prod_flat[wb_hold_ring_q*IW+:IW]),
-      .wb_status     (status_flat[wb_hold_ring_q*5+:5]),
+      .wb_status     (status_flat[wb_hold_ring_q*CM_DMA_STATUS_W+:CM_DMA_STATUS_W]),
       .wb_msg0       (wb_msg0[wb_hold_ring_q]),
       .wb_msg1       (wb_msg1[wb_hold_ring_q]),
       .wb_accept     (wb_accept),

@@ -1,80 +1,123 @@
 // Ring registers and statistics of the 32 VF rings, with enable, doorbell and shutdown checks.
 module cm_dma_regs (
-    input wire clk,
-    input wire rst_n,
-
-    // REGISTER BUS
-    input  wire        rb_valid,
-    input  wire        rb_write,
-    input  wire [31:0] rb_wdata,
-    input  wire [ 3:0] rb_be,
-    input  wire [ 5:0] rb_func,
-    input  wire [15:0] rb_addr,
-    output wire        read_hit,  // registered by the caller
-    output reg  [31:0] read_data,
-
-    // RING EVENTS
-    input wire [31:0] flr,
-    input wire [31:0] take_data,
-    input wire [31:0] take_wb,
-    input wire [ 4:0] send_ring,
-    input wire [31:0] msg,
-    input wire [31:0] discard,
-    input wire        stop_valid,
-    input wire [ 4:0] stop_ring,
-    input wire [ 2:0] stop_cause,
-    input wire [51:0] stop_page,
-    input wire [31:0] xlat_wait,
-
-    // RING STATE
-    output wire [  31:0] enabled,
-    output wire [  31:0] running,
-    output wire [  31:0] start,        // enable accepted, checks done this cycle
-    output wire [  31:0] shut,         // ring shut down in the previous cycle
-    output wire [  31:0] full,
-    output wire [1855:0] base_flat,    // address bits 63:6, 58 per ring
-    output wire [ 127:0] size_flat,
-    output wire [ 447:0] prod_flat,
-    output wire [1951:0] wb_flat,      // address bits 63:3, 61 per ring
-    output wire [ 479:0] thresh_flat,
-    output wire [ 159:0] status_flat
+    clk,
+    rst_n,
+    rb_valid,
+    rb_write,
+    rb_wdata,
+    rb_be,
+    rb_func,
+    rb_addr,
+    read_hit,
+    read_data,
+    flr,
+    take_data,
+    take_wb,
+    send_ring,
+    msg,
+    discard,
+    stop_valid,
+    stop_ring,
+    stop_cause,
+    stop_page,
+    xlat_wait,
+    enabled,
+    running,
+    start,
+    shut,
+    full,
+    base_flat,
+    size_flat,
+    prod_flat,
+    wb_flat,
+    thresh_flat,
+    status_flat
 );
 
   // The shared include files hold more fields than one module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
   `include "cm_regs.vh"
+  `include "cm_dma.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NR = CM_NVF;
+  localparam NR = CM_DMA_RINGS;
+  localparam RW = CM_DMA_RING_W;
   localparam IW = CM_RING_IDX_W;
   localparam TW = CM_RING_THRESH_W;
-  localparam BASE_W = 58;
-  localparam WB_W = 61;
-  localparam [3:0] SIZE_DEF = CM_RING_K_MIN;
+  localparam KW = CM_RING_K_W;
+  localparam BASE_W = CM_DMA_LINE_W;
+  localparam WB_W = CM_DMA_WB_ADDR_W;
+  localparam [KW-1:0] SIZE_DEF = CM_RING_K_MIN;
+  localparam SW = CM_DMA_STATUS_W;
+  localparam STAT_W = 32;
+  localparam BASE_LO_W = 32 - CM_DMA_LINE_LO;
+  localparam WB_LO_W = 32 - CM_DMA_WB_LO;
+  localparam FAULT_LO_W = 32 - CM_DMA_PAGE_SHIFT;
+  localparam [7:0] RING_REG_PAGE = CM_RING_BASE_LO[15:8];
+  localparam [5:0] RING_REG_LAST = CM_RING_SHUTDOWNS[7:2];
 
-  reg     [   BASE_W-1:0] base_q     [0:NR-1];
-  reg     [          3:0] size_q     [0:NR-1];
-  reg     [       IW-1:0] cons_q     [0:NR-1];
-  reg     [       IW-1:0] prod_q     [0:NR-1];
-  reg     [     WB_W-1:0] wb_q       [0:NR-1];
-  reg     [       TW-1:0] thresh_q   [0:NR-1];
-  reg     [          2:0] cause_q    [0:NR-1];
-  reg     [CM_PAGE_W-1:0] fault_q    [0:NR-1];
-  reg     [         31:0] entries_q  [0:NR-1];
-  reg     [         31:0] wbs_q      [0:NR-1];
-  reg     [         31:0] msgs_q     [0:NR-1];
-  reg     [         31:0] discards_q [0:NR-1];
-  reg     [         31:0] shutdowns_q[0:NR-1];
-  reg     [       NR-1:0] enabled_q;
-  reg     [       NR-1:0] running_q;
-  reg     [       NR-1:0] start_q;
-  reg     [       NR-1:0] shut_q;
+  input wire clk;
+  input wire rst_n;
 
-  integer                 r;
+  // REGISTER BUS
+  input wire rb_valid;
+  input wire rb_write;
+  input wire [31:0] rb_wdata;
+  input wire [3:0] rb_be;
+  input wire [CM_FUNC_W-1:0] rb_func;
+  input wire [CM_RB_AW-1:0] rb_addr;
+  output wire read_hit;  // registered by the caller
+  output reg [31:0] read_data;
+
+  // RING EVENTS
+  input wire [NR-1:0] flr;
+  input wire [NR-1:0] take_data;
+  input wire [NR-1:0] take_wb;
+  input wire [RW-1:0] send_ring;
+  input wire [NR-1:0] msg;
+  input wire [NR-1:0] discard;
+  input wire stop_valid;
+  input wire [RW-1:0] stop_ring;
+  input wire [CM_DMA_CAUSE_W-1:0] stop_cause;
+  input wire [CM_PAGE_W-1:0] stop_page;
+  input wire [NR-1:0] xlat_wait;
+
+  // RING STATE
+  output wire [NR-1:0] enabled;
+  output wire [NR-1:0] running;
+  output wire [NR-1:0] start;  // enable accepted, checks done this cycle
+  output wire [NR-1:0] shut;  // ring shut down in the previous cycle
+  output wire [NR-1:0] full;
+  output wire [NR*BASE_W-1:0] base_flat;
+  output wire [NR*KW-1:0] size_flat;
+  output wire [NR*IW-1:0] prod_flat;
+  output wire [NR*WB_W-1:0] wb_flat;
+  output wire [NR*TW-1:0] thresh_flat;
+  output wire [NR*CM_DMA_STATUS_W-1:0] status_flat;
+
+  reg     [        BASE_W-1:0] base_q     [0:NR-1];
+  reg     [            KW-1:0] size_q     [0:NR-1];
+  reg     [            IW-1:0] cons_q     [0:NR-1];
+  reg     [            IW-1:0] prod_q     [0:NR-1];
+  reg     [          WB_W-1:0] wb_q       [0:NR-1];
+  reg     [            TW-1:0] thresh_q   [0:NR-1];
+  reg     [CM_DMA_CAUSE_W-1:0] cause_q    [0:NR-1];
+  reg     [     CM_PAGE_W-1:0] fault_q    [0:NR-1];
+  reg     [        STAT_W-1:0] entries_q  [0:NR-1];
+  reg     [        STAT_W-1:0] wbs_q      [0:NR-1];
+  reg     [        STAT_W-1:0] msgs_q     [0:NR-1];
+  reg     [        STAT_W-1:0] discards_q [0:NR-1];
+  reg     [        STAT_W-1:0] shutdowns_q[0:NR-1];
+  reg     [            NR-1:0] enabled_q;
+  reg     [            NR-1:0] running_q;
+  reg     [            NR-1:0] start_q;
+  reg     [            NR-1:0] shut_q;
+
+  integer                      r;
 
   function [IW-1:0] index_mask;
-    input [3:0] k;
+    input [KW-1:0] k;
     begin
       index_mask = ~({IW{1'b1}} << k);
     end
@@ -93,44 +136,46 @@ module cm_dma_regs (
   endfunction
 
   // DECODE
-  wire [   4:0] ring = rb_func[4:0] - 5'd1;
-  wire          func_ok = (rb_func != 6'd0) && (rb_func <= NR);
-  wire          hit = func_ok && (rb_addr[15:8] == 8'h01) && (rb_addr[7:2] <= 6'd16);
-  wire          write = rb_valid && rb_write && hit;
-  wire          write_base_lo = write && (rb_addr == CM_RING_BASE_LO);
-  wire          write_base_hi = write && (rb_addr == CM_RING_BASE_HI);
-  wire          write_size = write && (rb_addr == CM_RING_SIZE) && rb_be[0];
-  wire          write_ctrl = write && (rb_addr == CM_RING_CTRL) && rb_be[0];
-  wire          write_cons = write && (rb_addr == CM_RING_CONS);
-  wire          write_wb_lo = write && (rb_addr == CM_RING_WB_LO);
-  wire          write_wb_hi = write && (rb_addr == CM_RING_WB_HI);
-  wire          write_thresh = write && (rb_addr == CM_RING_THRESH);
+  wire [RW-1:0] ring = cm_dma_ring_of(rb_func);
+  wire func_ok = (rb_func != {CM_FUNC_W{1'b0}}) && (rb_func <= NR);
+  wire hit = func_ok && (rb_addr[15:8] == RING_REG_PAGE) && (rb_addr[7:2] <= RING_REG_LAST);
+  wire write = rb_valid && rb_write && hit;
+  wire write_base_lo = write && (rb_addr == CM_RING_BASE_LO);
+  wire write_base_hi = write && (rb_addr == CM_RING_BASE_HI);
+  wire write_size = write && (rb_addr == CM_RING_SIZE) && rb_be[0];
+  wire write_ctrl = write && (rb_addr == CM_RING_CTRL) && rb_be[0];
+  wire write_cons = write && (rb_addr == CM_RING_CONS);
+  wire write_wb_lo = write && (rb_addr == CM_RING_WB_LO);
+  wire write_wb_hi = write && (rb_addr == CM_RING_WB_HI);
+  wire write_thresh = write && (rb_addr == CM_RING_THRESH);
 
   // Merged words are wider than the fields they update.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  31:0] base_lo_new = merge({base_q[ring][25:0], 6'd0}, rb_wdata, rb_be);
-  wire [  31:0] base_hi_new = merge(base_q[ring][57:26], rb_wdata, rb_be);
-  wire [  31:0] wb_lo_new = merge({wb_q[ring][28:0], 3'd0}, rb_wdata, rb_be);
-  wire [  31:0] wb_hi_new = merge(wb_q[ring][60:29], rb_wdata, rb_be);
-  wire [  31:0] cons_new = merge({{(32 - IW) {1'b0}}, cons_q[ring]}, rb_wdata, rb_be);
-  wire [  31:0] thresh_new = merge({{(32 - TW) {1'b0}}, thresh_q[ring]}, rb_wdata, rb_be);
+  wire [31:0] base_lo_new = merge(
+      {base_q[ring][BASE_LO_W-1:0], {CM_DMA_LINE_LO{1'b0}}}, rb_wdata, rb_be
+  );
+  wire [31:0] base_hi_new = merge(base_q[ring][BASE_W-1:BASE_LO_W], rb_wdata, rb_be);
+  wire [31:0] wb_lo_new = merge({wb_q[ring][WB_LO_W-1:0], {CM_DMA_WB_LO{1'b0}}}, rb_wdata, rb_be);
+  wire [31:0] wb_hi_new = merge(wb_q[ring][WB_W-1:WB_LO_W], rb_wdata, rb_be);
+  wire [31:0] cons_new = merge({{(32 - IW) {1'b0}}, cons_q[ring]}, rb_wdata, rb_be);
+  wire [31:0] thresh_new = merge({{(32 - TW) {1'b0}}, thresh_q[ring]}, rb_wdata, rb_be);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // DOORBELL CHECK
   // The consumer is stored in the write cycle, so reads see it at once. The
   // range check follows one cycle later against the producer of the write
   // cycle, since an entry taken after the doorbell cannot have been read yet.
-  reg           doorbell_valid_q;
-  reg  [   4:0] doorbell_ring_q;
-  reg  [IW-1:0] doorbell_old_q;
-  reg  [IW-1:0] doorbell_new_q;
-  reg  [IW-1:0] doorbell_mask_q;
-  reg  [IW-1:0] doorbell_prod_q;
+  reg doorbell_valid_q;
+  reg [RW-1:0] doorbell_ring_q;
+  reg [IW-1:0] doorbell_old_q;
+  reg [IW-1:0] doorbell_new_q;
+  reg [IW-1:0] doorbell_mask_q;
+  reg [IW-1:0] doorbell_prod_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       doorbell_valid_q <= 1'b0;
-      doorbell_ring_q  <= 5'd0;
+      doorbell_ring_q  <= {RW{1'b0}};
       doorbell_old_q   <= {IW{1'b0}};
       doorbell_new_q   <= {IW{1'b0}};
       doorbell_mask_q  <= {IW{1'b0}};
@@ -160,9 +205,9 @@ module cm_dma_regs (
     for (r = 0; r < NR; r = r + 1) begin
       bad_size[r] = (size_q[r] < CM_RING_K_MIN) || (size_q[r] > CM_RING_K_MAX);
       bad_base[r] = (base_q[r][IW-1:0] & index_mask(size_q[r])) != {IW{1'b0}};
-      stop_hit[r] = stop_valid && (stop_ring == r[4:0]) && enabled_q[r] && running_q[r];
+      stop_hit[r] = stop_valid && (stop_ring == r[RW-1:0]) && enabled_q[r] && running_q[r];
       shut_now[r] = (start_q[r] && (bad_size[r] || bad_base[r])) || stop_hit[r] ||
-                    (doorbell_bad && (doorbell_ring_q == r[4:0]));
+                    (doorbell_bad && (doorbell_ring_q == r[RW-1:0]));
     end
   end
 
@@ -202,21 +247,21 @@ module cm_dma_regs (
           shut_q[r]  <= shut_now[r];
 
           // writes of this ring
-          if (ring == r[4:0]) begin
+          if (ring == r[RW-1:0]) begin
             if (write_base_lo && !enabled_q[r]) begin
-              base_q[r][25:0] <= base_lo_new[31:6];
+              base_q[r][BASE_LO_W-1:0] <= base_lo_new[31:CM_DMA_LINE_LO];
             end
             if (write_base_hi && !enabled_q[r]) begin
-              base_q[r][57:26] <= base_hi_new;
+              base_q[r][BASE_W-1:BASE_LO_W] <= base_hi_new;
             end
             if (write_size && !enabled_q[r]) begin
-              size_q[r] <= rb_wdata[3:0];
+              size_q[r] <= rb_wdata[KW-1:0];
             end
             if (write_wb_lo) begin
-              wb_q[r][28:0] <= wb_lo_new[31:3];
+              wb_q[r][WB_LO_W-1:0] <= wb_lo_new[31:CM_DMA_WB_LO];
             end
             if (write_wb_hi) begin
-              wb_q[r][60:29] <= wb_hi_new;
+              wb_q[r][WB_W-1:WB_LO_W] <= wb_hi_new;
             end
             if (write_thresh) begin
               thresh_q[r] <= thresh_new[TW-1:0];
@@ -264,33 +309,33 @@ module cm_dma_regs (
   // cycle earlier for the ring being sent, which no take can change while
   // its TLP is out. Discards and shutdowns send no TLP and count one cycle
   // later.
-  reg [  31:0] entries_next_q;
-  reg [  31:0] wbs_next_q;
+  reg [STAT_W-1:0] entries_next_q;
+  reg [STAT_W-1:0] wbs_next_q;
   reg [NR-1:0] discard_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entries_next_q <= 32'd1;
-      wbs_next_q     <= 32'd1;
+      entries_next_q <= {{(STAT_W - 1) {1'b0}}, 1'b1};
+      wbs_next_q     <= {{(STAT_W - 1) {1'b0}}, 1'b1};
       discard_q      <= {NR{1'b0}};
       for (r = 0; r < NR; r = r + 1) begin
-        entries_q[r]   <= 32'd0;
-        wbs_q[r]       <= 32'd0;
-        msgs_q[r]      <= 32'd0;
-        discards_q[r]  <= 32'd0;
-        shutdowns_q[r] <= 32'd0;
+        entries_q[r]   <= {STAT_W{1'b0}};
+        wbs_q[r]       <= {STAT_W{1'b0}};
+        msgs_q[r]      <= {STAT_W{1'b0}};
+        discards_q[r]  <= {STAT_W{1'b0}};
+        shutdowns_q[r] <= {STAT_W{1'b0}};
       end
     end else begin
-      entries_next_q <= entries_q[send_ring] + 32'd1;
-      wbs_next_q     <= wbs_q[send_ring] + 32'd1;
+      entries_next_q <= entries_q[send_ring] + 1'b1;
+      wbs_next_q     <= wbs_q[send_ring] + 1'b1;
       discard_q      <= discard;
       for (r = 0; r < NR; r = r + 1) begin
         if (flr[r]) begin
-          entries_q[r]   <= 32'd0;
-          wbs_q[r]       <= 32'd0;
-          msgs_q[r]      <= 32'd0;
-          discards_q[r]  <= 32'd0;
-          shutdowns_q[r] <= 32'd0;
+          entries_q[r]   <= {STAT_W{1'b0}};
+          wbs_q[r]       <= {STAT_W{1'b0}};
+          msgs_q[r]      <= {STAT_W{1'b0}};
+          discards_q[r]  <= {STAT_W{1'b0}};
+          shutdowns_q[r] <= {STAT_W{1'b0}};
         end else begin
           if (take_data[r]) begin
             entries_q[r] <= entries_next_q;
@@ -299,13 +344,13 @@ module cm_dma_regs (
             wbs_q[r] <= wbs_next_q;
           end
           if (msg[r]) begin
-            msgs_q[r] <= msgs_q[r] + 32'd1;
+            msgs_q[r] <= msgs_q[r] + 1'b1;
           end
           if (discard_q[r]) begin
-            discards_q[r] <= discards_q[r] + 32'd1;
+            discards_q[r] <= discards_q[r] + 1'b1;
           end
           if (shut_q[r]) begin
-            shutdowns_q[r] <= shutdowns_q[r] + 32'd1;
+            shutdowns_q[r] <= shutdowns_q[r] + 1'b1;
           end
         end
       end
@@ -313,22 +358,33 @@ module cm_dma_regs (
   end
 
   // READ DATA
+  reg [SW-1:0] status[0:NR-1];
+
+  always @(*) begin
+    for (r = 0; r < NR; r = r + 1) begin
+      status[r] = {SW{1'b0}};
+      status[r][CM_RING_ST_RUNNING] = running_q[r];
+      status[r][CM_RING_ST_CAUSE_LO+:CM_DMA_CAUSE_W] = cause_q[r];
+      status[r][CM_RING_ST_XLAT_WAIT] = xlat_wait[r];
+    end
+  end
+
   assign read_hit = rb_valid && hit;
 
   always @(*) begin
     case (rb_addr)
-      CM_RING_BASE_LO:   read_data = {base_q[ring][25:0], 6'd0};
-      CM_RING_BASE_HI:   read_data = base_q[ring][57:26];
-      CM_RING_SIZE:      read_data = {28'd0, size_q[ring]};
+      CM_RING_BASE_LO:   read_data = {base_q[ring][BASE_LO_W-1:0], {CM_DMA_LINE_LO{1'b0}}};
+      CM_RING_BASE_HI:   read_data = base_q[ring][BASE_W-1:BASE_LO_W];
+      CM_RING_SIZE:      read_data = {{(32 - KW) {1'b0}}, size_q[ring]};
       CM_RING_CTRL:      read_data = {31'd0, enabled_q[ring]};
       CM_RING_CONS:      read_data = {{(32 - IW) {1'b0}}, cons_q[ring]};
       CM_RING_PROD:      read_data = {{(32 - IW) {1'b0}}, prod_q[ring]};
-      CM_RING_WB_LO:     read_data = {wb_q[ring][28:0], 3'd0};
-      CM_RING_WB_HI:     read_data = wb_q[ring][60:29];
+      CM_RING_WB_LO:     read_data = {wb_q[ring][WB_LO_W-1:0], {CM_DMA_WB_LO{1'b0}}};
+      CM_RING_WB_HI:     read_data = wb_q[ring][WB_W-1:WB_LO_W];
       CM_RING_THRESH:    read_data = {{(32 - TW) {1'b0}}, thresh_q[ring]};
-      CM_RING_STATUS:    read_data = {27'd0, xlat_wait[ring], cause_q[ring], running_q[ring]};
-      CM_RING_FAULT_LO:  read_data = {fault_q[ring][19:0], 12'd0};
-      CM_RING_FAULT_HI:  read_data = fault_q[ring][51:20];
+      CM_RING_STATUS:    read_data = {{(32 - SW) {1'b0}}, status[ring]};
+      CM_RING_FAULT_LO:  read_data = {fault_q[ring][FAULT_LO_W-1:0], {CM_DMA_PAGE_SHIFT{1'b0}}};
+      CM_RING_FAULT_HI:  read_data = fault_q[ring][CM_PAGE_W-1:FAULT_LO_W];
       CM_RING_ENTRIES:   read_data = entries_q[ring];
       CM_RING_WBS:       read_data = wbs_q[ring];
       CM_RING_MSGS:      read_data = msgs_q[ring];
@@ -344,11 +400,11 @@ module cm_dma_regs (
     for (g = 0; g < NR; g = g + 1) begin : g_flat
       assign full[g] = (((prod_q[g] + 1'b1) & index_mask(size_q[g])) == cons_q[g]);
       assign base_flat[g*BASE_W+:BASE_W] = base_q[g];
-      assign size_flat[g*4+:4] = size_q[g];
+      assign size_flat[g*KW+:KW] = size_q[g];
       assign prod_flat[g*IW+:IW] = prod_q[g];
       assign wb_flat[g*WB_W+:WB_W] = wb_q[g];
       assign thresh_flat[g*TW+:TW] = thresh_q[g];
-      assign status_flat[g*5+:5] = {xlat_wait[g], cause_q[g], running_q[g]};
+      assign status_flat[g*SW+:SW] = status[g];
     end
   endgenerate
 

@@ -1,71 +1,114 @@
 // Per-ring run state: entry in flight, translation flags, write-back and threshold counts.
 module cm_dma_ring (
-    input wire clk,
-    input wire rst_n,
-
-    // RING STATE
-    input wire [ 31:0] enabled,
-    input wire [ 31:0] running,
-    input wire [ 31:0] start,
-    input wire [ 31:0] shut,
-    input wire [ 31:0] full,
-    input wire [ 31:0] flr,
-    input wire [ 31:0] bus_master,
-    input wire [ 31:0] ats,
-    input wire [ 31:0] avail,
-    // Only the entry index inside its page is used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [447:0] prod_flat,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [479:0] thresh_flat,
-
-    // ENTRY EVENTS
-    input wire [31:0] alloc,
-    input wire [31:0] entry_end,
-    input wire [31:0] take_data,
-
-    // WRITE-BACK EVENTS
-    input wire [31:0] wb_pick,
-    input wire [31:0] wb_done,
-    input wire [31:0] wb_redo,       // dropped for bus mastering off
-    input wire [31:0] wb_redo_shut,
-    input wire [31:0] wb_redo_msg,
-
-    // TRANSLATION EVENTS
-    input wire [31:0] probe_load,
-    input wire [31:0] probe_hit,
-    input wire [31:0] probe_miss,
-    input wire [31:0] prefetch_load,
-    input wire [31:0] fill,
-    input wire [31:0] clear,
-    input wire [31:0] final_miss,
-
-    // REQUESTS
-    output wire [31:0] ready,
-    output wire [31:0] wb_due,
-    output wire [31:0] wb_msg0,
-    output wire [31:0] wb_msg1,
-    output wire [31:0] need_probe,
-    output wire [31:0] need_prefetch,
-    output wire [31:0] xlat_wait,
-    output wire [31:0] inflight,
-    output wire [31:0] wb_queued
+    clk,
+    rst_n,
+    enabled,
+    running,
+    start,
+    shut,
+    full,
+    flr,
+    bus_master,
+    ats,
+    avail,
+    prod_flat,
+    thresh_flat,
+    alloc,
+    entry_end,
+    take_data,
+    wb_pick,
+    wb_done,
+    wb_redo,
+    wb_redo_shut,
+    wb_redo_msg,
+    probe_load,
+    probe_hit,
+    probe_miss,
+    prefetch_load,
+    fill,
+    clear,
+    final_miss,
+    ready,
+    wb_due,
+    wb_msg0,
+    wb_msg1,
+    need_probe,
+    need_prefetch,
+    xlat_wait,
+    inflight,
+    wb_queued
 );
 
   // The shared include files hold more fields than one module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
+  `include "cm_dma.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NR = CM_NVF;
+  localparam NR = CM_DMA_RINGS;
   localparam IW = CM_RING_IDX_W;
   localparam TW = CM_RING_THRESH_W;
-  localparam [3:0] WB_AFTER = CM_WB_ENTRIES;
+
+  input wire clk;
+  input wire rst_n;
+
+  // RING STATE
+  input wire [NR-1:0] enabled;
+  input wire [NR-1:0] running;
+  input wire [NR-1:0] start;
+  input wire [NR-1:0] shut;
+  input wire [NR-1:0] full;
+  input wire [NR-1:0] flr;
+  input wire [NR-1:0] bus_master;
+  input wire [NR-1:0] ats;
+  input wire [NR-1:0] avail;
+  // Only the entry index inside its page is used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NR*IW-1:0] prod_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [NR*TW-1:0] thresh_flat;
+
+  // ENTRY EVENTS
+  input wire [NR-1:0] alloc;
+  input wire [NR-1:0] entry_end;
+  input wire [NR-1:0] take_data;
+
+  // WRITE-BACK EVENTS
+  input wire [NR-1:0] wb_pick;
+  input wire [NR-1:0] wb_done;
+  input wire [NR-1:0] wb_redo;  // dropped for bus mastering off
+  input wire [NR-1:0] wb_redo_shut;
+  input wire [NR-1:0] wb_redo_msg;
+
+  // TRANSLATION EVENTS
+  input wire [NR-1:0] probe_load;
+  input wire [NR-1:0] probe_hit;
+  input wire [NR-1:0] probe_miss;
+  input wire [NR-1:0] prefetch_load;
+  input wire [NR-1:0] fill;
+  input wire [NR-1:0] clear;
+  input wire [NR-1:0] final_miss;
+
+  // REQUESTS
+  output wire [NR-1:0] ready;
+  output wire [NR-1:0] wb_due;
+  output wire [NR-1:0] wb_msg0;
+  output wire [NR-1:0] wb_msg1;
+  output wire [NR-1:0] need_probe;
+  output wire [NR-1:0] need_prefetch;
+  output wire [NR-1:0] xlat_wait;
+  output wire [NR-1:0] inflight;
+  output wire [NR-1:0] wb_queued;
+
+  localparam SINCE_W = 4;
+  localparam [SINCE_W-1:0] WB_AFTER = CM_WB_ENTRIES;
+  localparam [CM_DMA_PAGE_LO-1:0] PAGE_LAST = {CM_DMA_PAGE_LO{1'b1}};
+  localparam [CM_DMA_PAGE_LO-1:0] PAGE_HALF = {1'b0, {(CM_DMA_PAGE_LO - 1) {1'b1}}};
 
   genvar g;
   generate
     for (g = 0; g < NR; g = g + 1) begin : g_ring
-      wire [5:0] prod = prod_flat[g*IW+:6];
+      wire [CM_DMA_PAGE_LO-1:0] prod = prod_flat[g*IW+:CM_DMA_PAGE_LO];
       wire [TW-1:0] thresh = thresh_flat[g*TW+:TW];
 
       reg inflight_q;
@@ -77,18 +120,19 @@ module cm_dma_ring (
       reg wb_queued_q;
       reg shutdown_pending_q;
       reg thresh_carry_q;
-      reg [3:0] since_wb_q;
+      reg [SINCE_W-1:0] since_wb_q;
       reg [TW-1:0] thresh_count_q;
       reg taken_q;  // threshold counts trail the take by a cycle for timing
 
       wire live = enabled[g] && running[g] && !flr[g];
       wire ats_live = live && bus_master[g] && ats[g];
       wire reset_run = start[g] || !enabled[g] || flr[g];
-      wire crossing = take_data[g] && (prod[5:0] == 6'd63);
-      wire half = take_data[g] && (prod[5:0] == 6'd31);
+      wire crossing = take_data[g] && (prod == PAGE_LAST);
+      wire half = take_data[g] && (prod == PAGE_HALF);
       wire event_now = fill[g] || clear[g];
       wire ready_base = live && bus_master[g] && !full[g] && avail[g] && (!ats[g] || xlat_ok_q);
       wire thresh_reached = (thresh != {TW{1'b0}}) && ((thresh_count_q >= thresh) || thresh_carry_q);
+      wire thresh_step = taken_q && (thresh_count_q != {TW{1'b1}});
 
       // ENTRY IN FLIGHT
       // Cleared only by the end of the entry, never by FLR or enable, so a
@@ -150,7 +194,7 @@ module cm_dma_ring (
           wb_queued_q <= 1'b0;
           shutdown_pending_q <= 1'b0;
           thresh_carry_q <= 1'b0;
-          since_wb_q <= 4'd0;
+          since_wb_q <= {SINCE_W{1'b0}};
           thresh_count_q <= {TW{1'b0}};
           taken_q <= 1'b0;
         end else begin
@@ -165,15 +209,15 @@ module cm_dma_ring (
           if (reset_run) begin
             shutdown_pending_q <= 1'b0;
             thresh_carry_q <= 1'b0;
-            since_wb_q <= 4'd0;
+            since_wb_q <= {SINCE_W{1'b0}};
             thresh_count_q <= {TW{1'b0}};
           end else if (wb_pick[g]) begin
             shutdown_pending_q <= 1'b0;
             thresh_carry_q <= 1'b0;
-            since_wb_q <= {3'd0, take_data[g]};
+            since_wb_q <= {{(SINCE_W - 1) {1'b0}}, take_data[g]};
             if (thresh_reached) begin
               thresh_count_q <= {{(TW - 1) {1'b0}}, taken_q};
-            end else if (taken_q && thresh_count_q != {TW{1'b1}}) begin
+            end else if (thresh_step) begin
               thresh_count_q <= thresh_count_q + 1'b1;
             end
           end else begin
@@ -185,17 +229,17 @@ module cm_dma_ring (
             end
             if (take_data[g]) begin
               since_wb_q <= since_wb_q + 1'b1;
-            end else if (wb_redo[g] && since_wb_q == 4'd0) begin
-              since_wb_q <= 4'd1;
+            end else if (wb_redo[g] && since_wb_q == {SINCE_W{1'b0}}) begin
+              since_wb_q <= {{(SINCE_W - 1) {1'b0}}, 1'b1};
             end
-            if (taken_q && thresh_count_q != {TW{1'b1}}) begin
+            if (thresh_step) begin
               thresh_count_q <= thresh_count_q + 1'b1;
             end
           end
         end
       end
 
-      wire wb_normal = live && (since_wb_q != 4'd0) && !inflight_q &&
+      wire wb_normal = live && (since_wb_q != {SINCE_W{1'b0}}) && !inflight_q &&
                        ((since_wb_q >= WB_AFTER) || !ready_base);
 
       // PICK REQUESTS
@@ -220,6 +264,7 @@ module cm_dma_ring (
       assign wb_due[g]  = wb_due_q;
       assign wb_msg0[g] = thresh_reached;
       assign wb_msg1[g] = shutdown_pending_q;
+
       // LOOKUP REQUESTS
       // Registered to keep the ring state off the lookup pick. The bit of a
       // ring just loaded is cleared at once, so it is never picked twice.
