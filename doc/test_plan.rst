@@ -79,6 +79,11 @@ Top level
    * - top_credit_starved
      - everything but the read bound with completion credits outside the
        condition; prints the worst latency
+   * - top_fairness
+     - 32 VFs at weights 1 to 8 hold window reads from reset with the PF
+       idle, for 200,000 cycles: every VF within one block of its weighted
+       share, and within 3% where the share is 33.3 blocks or more; the
+       other shares are printed against 3%
    * - named_dr3_last_sample, named_health
      - last-sample failure, stuck, burst and biased sources; no byte of a
        quarantined window delivered
@@ -93,6 +98,16 @@ Top level
    * - named_prefix_held
      - a prefixed window read among held reads of four VFs on empty pools
        gets one Cpl UR and one error record, and the held reads complete
+
+A VF's weighted share is the number of bytes delivered to all VFs in the
+window, times the VF's weight, over the sum of the weights of the VFs that
+demand entropy (every VF in top_fairness and ring_throughput). The pool
+manager grants whole blocks, so one grant is the closest a VF can end to its
+share. We therefore require every VF to end within one block (32 bytes) of
+its share when read-fed, and within one ring entry (64 bytes, two blocks)
+when ring-fed. Because 3% of a share must cover one grant, the 3% target is asserted
+only for shares of 33.3 blocks or more (read-fed) and 66.7 blocks or more
+(ring-fed). The smaller shares that miss it are printed.
 
 DMA rings and MSI-X
 ===================
@@ -127,7 +142,9 @@ at its completion, so a read that passes the writes it reports fails.
        bus mastering off and on, random credits, random initial state
    * - ring_throughput
      - every VF ring-fed from reset for 200,000 cycles, at least 0.95 bits
-       per cycle in ring entries; shares against 3% listed
+       per cycle in ring entries, every VF within one ring entry of its
+       weighted share, and within 3% where the share is 66.7 blocks or
+       more; the other shares are printed against 3%
    * - msix_table
      - table and PBA reset values, byte enables and 2-DW accesses, pending
        while masked, function mask, MSI-X disabled, bus mastering off,
@@ -647,8 +664,9 @@ statistics compared, malformed, poisoned and unsupported requests, VF and PF
 FLRs with reads sent across their edges, VF Enable cycled, health faults,
 recovers inside a window, zeroizes, known-answer reruns that pass and fail,
 single and double errors in pool words (one in the word a held read is
-about to take), PF MSI-X vectors 0 and 1, and posted-credit holds. It checks
-the three properties throughout:
+about to take), a double error in a staged ring entry, a full error queue,
+PF MSI-X vectors 0 and 1, and posted-credit holds. It checks the three
+properties throughout:
 
 - every block reaches at most one function, once (the entropy post-check);
 - every non-posted request gets exactly one completion with its requester
@@ -659,6 +677,25 @@ the three properties throughout:
 
 The run prints a count for each class and fails if a class it was meant to
 run has a count of zero.
+
+Two classes are set up so that their outcome is known exactly:
+
+- Ring entry double error. A ring VF's pool is zeroized with bus mastering
+  off, so that the next grant is words 0 to 15. Once the pool holds them, one
+  word gets two bit errors through the pool SRAM model and bus mastering
+  returns. The entry must be discarded and a fresh one written, with
+  RING_DISCARDS, FN_DED and POOL_DED each one higher and one corrected
+  internal error record for the VF. RING_DISCARDS is checked exactly on a
+  VF with ATS off, and as rising otherwise.
+- Full error queue. Traffic pauses, no late translation answer is left, and
+  the error port is drained. With ``err_ready`` low, four bad requests fill
+  the queue and two to five more follow, sometimes two of the same function
+  and type. Each of these must raise exactly one PF vector 1 message before
+  the next is sent. On release the port must carry the four queued records
+  with their headers, then one overflow record per pending bit, lowest
+  function first and then lowest type, with an error of a function above 32
+  in the PF's bit. GLB_ERR_SENT and GLB_ERR_OVF must rise by the same counts.
+  The reference model gives each request's error type.
 
 Not covered yet
 ===============

@@ -33,6 +33,8 @@ typedef enum int {
   EV_CONFIG,
   EV_POOL_ECC,
   EV_KAT,
+  EV_ERRQ_FULL,
+  EV_RING_DED,
   EV_KINDS
 } event_e;
 
@@ -69,6 +71,25 @@ longint pf_vector0_seen;  // before the PF FLR cleared the host model's counts
 longint pf_vector1_seen;
 cm_ring_guest pf_msix;
 longint flip_cycle;
+int errq_fills;  // error queues filled with more errors waiting
+int errq_vector1;  // PF vector 1 messages from errors that found the queue full
+int errq_ovf_records;
+int ring_deds;  // ring entries staged over a double error
+
+// Error records on the port, kept only while a test section asks for them
+typedef struct {
+  int func;
+  int kind;
+  bit hdr_valid;
+  bit overflow;
+} errq_record_t;
+
+errq_record_t errq_log[$];
+bit errq_logging;
+
+always @(posedge clk)
+  if (errq_logging && vif.err_valid && vif.err_ready)
+    errq_log.push_back('{vif.err_func, vif.err_type, vif.err_hdr_valid, vif.err_overflow});
 
 // TRAFFIC LOOPS
 task automatic wait_clear(int f);
@@ -534,20 +555,27 @@ task automatic pool_ecc();
   join_none
   repeat (2) @(posedge clk);
 
-  // A read that finds the tracker full or expires empty is followed by another
+  // A read that finds the tracker full or expires empty is followed by
+  // another. Other functions' held reads can fill the tracker for a while
+  // when the sources are short, so a busy read waits before the next.
   do begin
     own_read(f, 16, r);
     attempts++;
     words = header_words(r);
-  end while (words == 0 && flip_cycle >= 0 && attempts < 8);
+    if (words == 0 && r.header_dw[CM_EH_BUSY]) repeat (200) @(posedge clk);
+  end while (words == 0 && flip_cycle >= 0 && attempts < 40);
   wait (flip_cycle != 0);
   check(flip_cycle > 0, $sformatf("no refill of VF %0d after its zeroize", f));
   check(header_words(r) > 0, $sformatf("VF %0d: %0d reads without a word", f, attempts));
-  if (flip_cycle > 0 && header_words(r) > 0) begin
+
+  // The word is in the pool once flipped, whichever read takes it
+  if (flip_cycle > 0) begin
     expect_line($sformatf("DROP %0d %0d %0d", ctrl.epoch, f, base + 5));
     drops_logged[f]++;
     pool_ded++;
     ded_since_flr[f]++;
+  end
+  if (flip_cycle > 0 && header_words(r) > 0) begin
     pointer = header_words(r) + 1;
     if (r.arrival < flip_cycle) begin
       check(header_words(r) == 7, $sformatf(
@@ -599,6 +627,237 @@ task automatic pool_ecc();
   set_weight(f, reader_weight[f]);
   reg_writes++;
   guard[f] = 0;
+endtask
+
+// RING ENTRY DOUBLE ERROR
+// A ring VF's pool is zeroized with bus mastering off, so that the ring's
+// next grant is words 0 to 15. One of them gets a double error once the pool
+// holds all 16, and bus mastering returns. A VF with ATS off is preferred,
+// because a translation fault can shut the ring down and add discards.
+task automatic ring_entry_ded();
+  int f = ring_vf_with_ats(0);
+  int word = $urandom_range(15);
+  int key;
+  bit exact = f >= 0;
+  bit [31:0] discards_before;
+  bit [31:0] discards_after;
+  bit [31:0] fn_ded_before;
+  bit [31:0] fn_ded_after;
+  bit [31:0] pool_ded_before;
+  bit [31:0] pool_ded_after;
+  longint entries_before;
+  longint start;
+  int seen_before;
+  if (f < 0) f = ring_vf_with_ats(1);
+  if (f < 0) return;
+  ring_hold[f] = 1;
+  while (ring_busy[f]) @(posedge clk);
+  if (!host.ring[f].running || host.ring[f].cause != CM_CAUSE_NONE) begin
+    ring_hold[f] = 0;
+    return;
+  end
+
+  // Reads of the VF would take the words ahead of the ring
+  guard[f] = 1;
+  while (sending[f] > 0 || queued_for(f) || ctrl.inflight(guest[f].rid) > 0) @(posedge clk);
+  vif.bus_master_en[f] = 1'b0;
+  repeat (600) @(posedge clk);
+  read_own(f, CM_RING_DISCARDS, discards_before);
+  read_own(f, CM_FN_DED, fn_ded_before);
+  read_own(0, CM_POOL_DED, pool_ded_before);
+  zeroize_pool(f);
+  key = f * 8 + CM_ERR_CORR_INT;
+  seen_before = ctrl.internal_seen.exists(key) ? ctrl.internal_seen[key] : 0;
+  ctrl.expect_internal(f, CM_ERR_CORR_INT, 1);
+  ref_model.ded_expected[f]++;
+  wait_level(f, 16, 40000);
+
+  pool_flip(f / CM_BANK_FUNCS, pool_addr(f, word), error_mask(2));
+  host.ded_discard(f);
+  pool_ded++;
+  ded_since_flr[f]++;
+  entries_before = host.ring[f].entries;
+  vif.bus_master_en[f] = 1'b1;
+
+  // The discarded entry is followed by a fresh grant
+  start = vif.cycle;
+  while (host.ring[f].entries < entries_before + 1 && vif.cycle < start + 30000) @(posedge clk);
+  check(host.ring[f].entries > entries_before, $sformatf(
+        "VF %0d: no ring entry in %0d cycles after a double error in word %0d", f,
+        vif.cycle - start, word));
+  repeat (200) @(posedge clk);
+  guard[f] = 0;
+  read_own(f, CM_RING_DISCARDS, discards_after);
+  read_own(f, CM_FN_DED, fn_ded_after);
+  read_own(0, CM_POOL_DED, pool_ded_after);
+  if (exact)
+    check(discards_after == discards_before + 1, $sformatf(
+          "VF %0d RING_DISCARDS %0d to %0d over one double-error entry", f, discards_before,
+          discards_after));
+  else
+    check(discards_after > discards_before, $sformatf(
+          "VF %0d RING_DISCARDS stayed at %0d over a double-error entry", f, discards_after));
+  check(fn_ded_after == fn_ded_before + 1, $sformatf(
+        "VF %0d FN_DED %0d to %0d over one double-error entry", f, fn_ded_before, fn_ded_after));
+  check(pool_ded_after == pool_ded_before + 1, $sformatf(
+        "POOL_DED %0d to %0d over one double-error entry of VF %0d", pool_ded_before,
+        pool_ded_after, f));
+  check((ctrl.internal_seen.exists(key) && ctrl.internal_seen[key] == seen_before + 1) ||
+            ctrl.internal_overflowed.exists(key), $sformatf(
+        "VF %0d: no corrected internal error record for a double-error entry", f));
+  stats_compared += 3;
+  ring_deds++;
+  ring_hold[f] = 0;
+  $display("%s: VF %0d ring entry over a double error in word %0d, RING_DISCARDS %0d to %0d (%s)",
+           test_name, f, word, discards_before, discards_after, exact ? "ATS off" : "ATS on");
+endtask
+
+// ERROR QUEUE OVERFLOW
+// Records are held off the port while four errors fill the queue and a few
+// more find it full. No late translation answer is left to add a record of
+// its own, and the traffic loops pause. Each error that finds the queue full
+// is sent alone and must raise PF vector 1 before the next goes.
+bad_row_e errq_rows[] = '{
+    BAD_4K_CROSS, BAD_POISONED, BAD_TYPE, BAD_UNMAPPED, BAD_ACCESS_RULE, BAD_NO_FUNCTION
+};
+
+function automatic bit late_answer_open();
+  foreach (agent.pending[i]) if (agent.pending[i].answer == XLAT_LATE) return 1;
+  return 0;
+endfunction
+
+function automatic int errq_func();
+  int pick = $urandom_range(2);
+  if (pick == 1) return reader_vfs[$urandom_range(reader_vfs.size()-1)];
+  if (pick == 2) return ring_vfs[$urandom_range(ring_vfs.size()-1)];
+  return 0;
+endfunction
+
+// The model's error for a bad request, once the controller has sent it
+task automatic send_error(int f, bad_row_e row, output cm_err_exp x);
+  int queued_before = ctrl.err_pending.size();
+  longint start = vif.cycle;
+  guest[f].bad_request(row);
+  while (ctrl.err_pending.size() == queued_before && vif.cycle < start + 4000) @(posedge clk);
+  x = ctrl.err_pending.size() > queued_before ? ctrl.err_pending[queued_before] : null;
+  check(x != null, $sformatf("function %0d request breaking %s was never sent", f, row.name()));
+  bad_sent[row]++;
+endtask
+
+task automatic errq_full();
+  int saved_ready = ctrl.err_ready_pct;
+  int saved_late = agent.answer_pct[XLAT_LATE];
+  int extra = $urandom_range(5, 2);
+  int still = 0;
+  int expected;
+  int last_f;
+  bad_row_e last_row;
+  cm_err_exp queued[$];
+  bit pending[int];  // function * 8 + type
+  int keys[$];
+  bit [31:0] sent_before;
+  bit [31:0] sent_after;
+  bit [31:0] ovf_before;
+  bit [31:0] ovf_after;
+  longint start;
+
+  agent.answer_pct[XLAT_LATE] = 0;
+  pause_traffic("error-queue overflow");
+  start = vif.cycle;
+  while (late_answer_open() && vif.cycle < start + 20000) @(posedge clk);
+  check(!late_answer_open(), "late translation answers still due 20,000 cycles on");
+  repeat (500) @(posedge clk);
+
+  // Queue empty, with no pending bits
+  ctrl.err_ready_pct = 100;
+  start = vif.cycle;
+  while (still < 64 && vif.cycle < start + 5000) begin
+    @(posedge clk);
+    still = vif.err_valid ? 0 : still + 1;
+  end
+  check(still >= 64, "error port still busy 5,000 cycles into the drain");
+  read_own(0, CM_GLB_ERR_SENT, sent_before);
+  read_own(0, CM_GLB_ERR_OVF, ovf_before);
+  ctrl.err_ready_pct = 0;
+  repeat (4) @(posedge clk);
+  errq_log.delete();
+  errq_logging = 1;
+
+  // Four records fill the queue
+  for (int i = 0; i < CM_ERRQ_DEPTH; i++) begin
+    cm_err_exp x;
+    send_error(errq_func(), errq_rows[$urandom_range(errq_rows.size()-1)], x);
+    if (x != null) queued.push_back(x);
+    repeat (60) @(posedge clk);
+  end
+  check(vif.err_valid, "no error record offered with four errors queued");
+
+  // Later errors set pending bits, one of them twice now and then
+  for (int i = 0; i < extra; i++) begin
+    cm_err_exp x;
+    longint vector1 = host.msix[0].messages[1];
+    bit again = i > 0 && $urandom_range(2) == 0;
+    int f = again ? last_f : errq_func();
+    bad_row_e row = again ? last_row : errq_rows[$urandom_range(errq_rows.size()-1)];
+    send_error(f, row, x);
+    last_f = f;
+    last_row = row;
+    if (x == null) continue;
+    pending[(x.func > CM_NVF ? 0 : x.func) * 8 + x.err_type] = 1;
+    start = vif.cycle;
+    while (host.msix[0].messages[1] == vector1 && vif.cycle < start + 3000) @(posedge clk);
+    repeat (100) @(posedge clk);
+    check(host.msix[0].messages[1] == vector1 + 1, $sformatf(
+          "%0d PF vector 1 messages for function %0d %s with the error queue full",
+          host.msix[0].messages[1] - vector1, x.func, row.name()));
+    errq_vector1 += host.msix[0].messages[1] - vector1;
+  end
+  check(errq_log.size() == 0, $sformatf(
+        "%0d error records taken while err_ready was low", errq_log.size()));
+
+  // Release: the queued records, then one overflow record per pending bit
+  foreach (pending[k]) keys.push_back(k);
+  keys.sort();
+  expected = queued.size() + keys.size();
+  ctrl.err_ready_pct = 100;
+  start = vif.cycle;
+  while (errq_log.size() < expected && vif.cycle < start + 2000) @(posedge clk);
+  repeat (200) @(posedge clk);
+  errq_logging = 0;
+  check(errq_log.size() == expected, $sformatf(
+        "%0d error records after the release, expected %0d queued and %0d overflow",
+        errq_log.size(), queued.size(), keys.size()));
+  foreach (errq_log[i]) begin
+    errq_record_t got = errq_log[i];
+    bit overflow = i >= queued.size();
+    int func;
+    int kind;
+    if (i >= expected) break;
+    func = overflow ? keys[i-queued.size()] / 8 : queued[i].func;
+    kind = overflow ? keys[i-queued.size()] % 8 : queued[i].err_type;
+    check(got.func == func && got.kind == kind && got.overflow == overflow &&
+              got.hdr_valid == !overflow, $sformatf(
+          "error record %0d: function %0d type %0d header %0d overflow %0d, expected %0d %0d %0d %0d",
+          i, got.func, got.kind, got.hdr_valid, got.overflow, func, kind, !overflow, overflow));
+    if (got.overflow) errq_ovf_records++;
+  end
+
+  // Counters of the queue
+  read_own(0, CM_GLB_ERR_SENT, sent_after);
+  read_own(0, CM_GLB_ERR_OVF, ovf_after);
+  check(sent_after - sent_before == expected, $sformatf(
+        "GLB_ERR_SENT %0d to %0d over %0d records", sent_before, sent_after, expected));
+  check(ovf_after - ovf_before == keys.size(), $sformatf(
+        "GLB_ERR_OVF %0d to %0d over %0d overflow records", ovf_before, ovf_after, keys.size()));
+  stats_compared += 4;
+  errq_fills++;
+  $display(
+      "%s: error queue filled at cycle %0d, %0d more errors, %0d pending bits, %0d PF vector 1 messages",
+      test_name, vif.cycle, extra, keys.size(), errq_vector1);
+
+  ctrl.err_ready_pct = saved_ready;
+  agent.answer_pct[XLAT_LATE] = saved_late;
+  paused = 0;
 endtask
 
 // KNOWN-ANSWER TEST
@@ -722,6 +981,7 @@ task automatic ring_vf_flr();
   longint latency;
   hold_ring(f);
   open_flr(f, latency);
+  ded_since_flr[f] = 0;
   vf_flrs++;
   $display("%s: FLR of ring VF %0d took %0d cycles", test_name, f, latency);
   resume_ring(f);
@@ -899,6 +1159,8 @@ task automatic run_event(event_e kind);
     EV_BACKPRESSURE: backpressure();
     EV_POOL_ECC: pool_ecc();
     EV_KAT: kat_events();
+    EV_ERRQ_FULL: errq_full();
+    EV_RING_DED: ring_entry_ded();
     default: config_write();
   endcase
 endtask
@@ -1040,8 +1302,12 @@ task automatic class_counts();
       "classes: %0d mid-window recovers, %0d source state changes after boot (%0d PF vector 0 messages), %0d known-answer passes, %0d failures (%0d PF vector 1 messages)",
       mid_window_recovers, state_changes, pf_vector0_seen + host.msix[0].messages[0], kat_passes,
       kat_failures, pf_vector1_seen);
-  $display("classes: %0d double errors in a held read, %0d in stored words, %0d single-bit errors",
-           ded_held, ded_stored, sec_words);
+  $display(
+      "classes: %0d double errors in a held read, %0d in stored words, %0d in ring entries, %0d single-bit errors",
+      ded_held, ded_stored, ring_deds, sec_words);
+  $display(
+      "classes: %0d error queues filled, %0d overflow records after them, %0d PF vector 1 messages from errors that found the queue full",
+      errq_fills, errq_ovf_records, errq_vector1);
   $display("classes: %0d requests next to an FLR edge answered as in FLR, %0d as outside it",
            ctrl.flr_either_ur, ctrl.flr_either_kept);
 
@@ -1069,6 +1335,9 @@ task automatic class_counts();
   check(ded_held > 0, "no double error in the word a held read was about to take");
   check(ded_stored > 0, "no double error in a stored pool word");
   check(sec_words > 0, "no single-bit error in a pool word");
+  check(ring_deds > 0, "no double error in a staged ring entry");
+  check(errq_fills > 0 && errq_ovf_records > 0 && errq_vector1 > 0,
+        "no error that found the queue full, so no overflow record or PF vector 1 message");
   check(ctrl.flr_either_ur + ctrl.flr_either_kept > 0, "no request next to an FLR edge");
   check(zeroizes > 0, "no zeroize");
   check(

@@ -330,6 +330,9 @@ task automatic test_ring_throughput();
   longint bytes[CM_NFUNC];
   longint total = 0;
   int misses = 0;
+  int worst_vf = 0;
+  real worst_blocks = 0.0;
+  real entry_blocks = real'(CM_ENTRY_BYTES) / CM_BLOCK_BYTES;
   real bits_per_cycle;
   void'($value$plusargs("WINDOW=%d", window));
   set_sideband(1, CM_NVF, 16'h3000, 16'h0004, 16'h0001);
@@ -373,21 +376,33 @@ task automatic test_ring_throughput();
   check(bits_per_cycle >= 0.95, $sformatf(
         "ring throughput %0.4f bits per cycle, below 0.95", bits_per_cycle));
 
-  // Equal weights, so every VF's share is a 32nd; a share needs more than 67
-  // blocks before one entry of two blocks stays within 3%
-  $display("ring_throughput:  VF  share  delivered  error %%");
+  // Equal weights, so every VF's share is a 32nd. A share needs 66.7 blocks
+  // before one entry of two blocks stays within 3%, but every share must end
+  // within one entry.
+  $display("ring_throughput:  VF  share  delivered  blocks off  error %%");
   for (int f = 1; f <= CM_NVF; f++) begin
     real share = real'(total) / CM_NVF / CM_BLOCK_BYTES;
     real got = real'(bytes[f]) / CM_BLOCK_BYTES;
     real error = share > 0 ? 100.0 * (got - share) / share : 0.0;
     real size = error < 0 ? -error : error;
-    $display("ring_throughput: %3d %6.1f %10.1f %8.2f%s", f, share, got, error,
+    real off = got - share;
+    real off_size = off < 0 ? -off : off;
+    $display("ring_throughput: %3d %6.1f %10.1f %11.2f %8.2f%s", f, share, got, off, error,
              size > 3.0 ? "  miss" : "");
     if (size > 3.0) misses++;
-    if (share > 67)
+    if (share >= entry_blocks / 0.03)
       check(size <= 3.0, $sformatf("VF %0d: %0.1f blocks against a share of %0.1f", f, got, share));
+    if (off_size > worst_blocks) begin
+      worst_blocks = off_size;
+      worst_vf = f;
+    end
+    check(off_size <= entry_blocks, $sformatf(
+          "VF %0d: %0.1f blocks against a share of %0.1f, %0.2f blocks off (bound one entry, %0.1f blocks)",
+          f, got, share, off, entry_blocks));
   end
   $display("ring_throughput: %0d of %0d VFs outside 3%% of their share", misses, CM_NVF);
+  $display("ring_throughput: largest deviation %0.2f blocks (VF %0d), bound %0.1f blocks",
+           worst_blocks, worst_vf, entry_blocks);
   quiesce(30000);
 endtask
 

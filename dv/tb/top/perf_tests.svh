@@ -1,6 +1,7 @@
   // PERFORMANCE
   localparam int PERF_WINDOW = 200000;
-  localparam int PERF_SHARE_BLOCKS = 33;  // smallest share that one block of error keeps within 3%
+  localparam real PERF_SHARE_BLOCKS = 1.0 / 0.03;  // smallest share that one block keeps within 3%
+  localparam real PERF_SLACK_BLOCKS = 1.0;  // one grant of the read-fed scheduler
 
   int     reads_kept = CM_HRT_LIMIT_DEF;  // window reads each saturating function keeps outstanding
   bit     reading     [CM_NFUNC];
@@ -169,6 +170,8 @@
     int asserted = 0;
     int misses = 0;
     real worst = 0.0;
+    real worst_blocks = 0.0;
+    int worst_vf = 0;
 
     void'($value$plusargs("WINDOW=%d", window));
     set_sideband(1, CM_NVF, 16'h3100, 16'h0002, 16'h0001);
@@ -192,15 +195,26 @@
     check(bytes[0] == 0, $sformatf("idle PF received %0d bytes", bytes[0]));
     $display("fairness: %0d bytes (%0d blocks) to VFs in %0d cycles, weight sum %0d", total,
              total / CM_BLOCK_BYTES, window, weight_sum);
-    $display("fairness:  VF weight  share  delivered  error %%");
+    $display("fairness:  VF weight  share  delivered  blocks off  error %%");
     for (int f = 1; f <= CM_NVF; f++) begin
       real share = real'(total) * weight[f] / weight_sum / CM_BLOCK_BYTES;
       real got = real'(bytes[f]) / CM_BLOCK_BYTES;
       real error = share > 0 ? 100.0 * (got - share) / share : 0.0;
       real size = error < 0 ? -error : error;
-      bit measured = share > PERF_SHARE_BLOCKS;
-      $display("fairness: %3d %6d %6.1f %10.2f %8.2f%s", f, weight[f], share, got, error,
-               measured ? "  asserted" : "");
+      real off = got - share;
+      real off_size = off < 0 ? -off : off;
+      bit measured = share >= PERF_SHARE_BLOCKS;
+      $display("fairness: %3d %6d %6.1f %10.2f %11.2f %8.2f%s", f, weight[f], share, got, off,
+               error, measured ? "  asserted" : "");
+
+      // Every VF, whatever its share, ends within one block
+      if (off_size > worst_blocks) begin
+        worst_blocks = off_size;
+        worst_vf = f;
+      end
+      check(off_size <= PERF_SLACK_BLOCKS, $sformatf(
+            "VF %0d weight %0d: %0.2f blocks against a share of %0.2f, %0.2f blocks off (bound %0.1f)",
+            f, weight[f], got, share, off, PERF_SLACK_BLOCKS));
       if (measured) begin
         asserted++;
         if (size > worst) worst = size;
@@ -210,13 +224,15 @@
       end else if (size > 3.0) begin
         misses++;
         $display(
-            "fairness: miss below %0d blocks of share: VF %0d weight %0d, %0.2f blocks against %0.2f (%0.2f%%)",
+            "fairness: miss below %0.1f blocks of share: VF %0d weight %0d, %0.2f blocks against %0.2f (%0.2f%%)",
             PERF_SHARE_BLOCKS, f, weight[f], got, share, error);
       end
     end
     $display(
         "fairness: %0d VFs asserted within 3%% (worst %0.2f%%), %0d misses among the VFs with smaller shares",
         asserted, worst, misses);
+    $display("fairness: largest deviation %0.2f blocks (VF %0d weight %0d), bound %0.1f block",
+             worst_blocks, worst_vf, weight[worst_vf], PERF_SLACK_BLOCKS);
   endtask
 
   // Several VFs read, then the heaviest stops and its refill share must move
