@@ -124,11 +124,12 @@ Plan review
      - Reported as a corrected internal error and counted per function.
      - named_dr14_ded, pool_ecc
    * - DR15
-     - Fairness within 3% over 200,000 cycles needs shares above about 33
-       blocks (read-fed) or 67 (ring-fed), and a weight-1 VF gets about 5.
+     - Fairness within 3% over 200,000 cycles needs shares of at least 33.3
+       blocks (read-fed) or 66.7 (ring-fed), and a weight-1 VF gets about 5.
      - budget
      - None is possible without splitting a block. The target stays and
-       each miss is listed.
+       each miss is listed. The tests assert the bound a block-granular
+       scheduler can reach, one block (read-fed) or one entry (ring-fed).
      - top_fairness, ring_throughput
 
 Second review

@@ -26,24 +26,23 @@ Features not built
 - ``make pnr``, ``make equiv``, ``make equiv-routed`` and ``make gl`` run
   outside CI, as a release step. The layout goes unit by unit (see the
   layout notes in ``pnr/``).
-- The random top-level test does not raise PF vector 1 through an
-  error-queue overflow and puts no double error into a ring entry. Other
-  tests cover both (``hl_errors``, ``ring_ded``).
 
 Targets not met or not measured
 ===============================
 
-- Fairness (3% of the weighted share over 200,000 cycles): every VF whose
-  share is above 33 blocks stays within 1.84% (``make test-top_fairness``),
-  but 9 of the 32 VFs, whose shares are 5 to 16 blocks, miss it by 4.2% to
-  5.3% at block granularity (design review, DR15). The test prints each of
-  them.
-- With every VF ring-fed, throughput is 0.973 bits per cycle
-  (``make test-ring_throughput``). A ring takes two blocks at a time, so a
-  share needs more than 67 blocks before one entry stays within 3%. Each
-  VF's share over the 200,000 cycles is 23.8 blocks, and 4 of the 32 VFs
-  miss it by 7.4% (22 blocks), one entry short when the window closes. The
-  test lists them.
+- Fairness (3% of the weighted share over 200,000 cycles): the pool manager
+  grants whole blocks, so a VF can end up to one grant from its share. That
+  is within 3% only for shares of 33.3 blocks or more (1/0.03) when
+  read-fed, and 66.7 blocks or more (one ring entry of two blocks, 2/0.03)
+  when ring-fed. In ``make test-top_fairness`` (760 blocks, weights 1 to 8)
+  the VFs of weights 7 and 8 (shares of 36.9 and 42.2 blocks) stay within
+  1.84%. 8 of the 24 VFs of weights 1 to 6, whose shares are 5.3 and 10.6
+  blocks, miss 3% by 4.2% to 5.3% (design review, DR15). Every VF ends
+  within 0.78 blocks of its share, and the test asserts one block.
+- With every VF ring-fed (``make test-ring_throughput``) each share is 23.8
+  blocks, so 3% is 0.7 blocks, less than one entry. 4 of the 32 VFs end 1.75
+  blocks (7.4%) short, and every VF ends within one entry, which the test
+  asserts. Both tests print each miss.
 - The 2,000-cycle read bound holds only while the controller grants at least
   8 completion header and 32 data credits and returns each within 64
   cycles. With 3 header credits returned up to 118 cycles late, a read
