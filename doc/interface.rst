@@ -191,7 +191,8 @@ Error reports
 Each record is one transfer on the error port. A record with
 ``err_hdr_valid`` carries the header of the TLP that caused it. A record with
 ``err_overflow`` stands for one or more errors of that function and type whose
-records did not fit in the queue. Internal errors have neither flag.
+records did not fit in the queue. It never carries a header log. Internal
+errors have neither flag.
 
 .. list-table::
    :header-rows: 1
@@ -280,17 +281,20 @@ TLPs made
    * - MWr
      - 3-DW header below 4 GiB, 4-DW above; AT translated (10b) for ring data
        when ATS is on, untranslated otherwise; write-backs and MSI-X
-       messages untranslated
+       messages untranslated; No Snoop, Relaxed Ordering, T9 and T8 clear
    * - translation request
      - MRd, 4-DW header, AT 01b, length two DW per translation, tag
        {generation, slot} in bits 7:0
    * - invalidate completion
-     - Msg, 4-DW header routed by ID (001/10010), code 02h, requester ID of
-       the function, DW2 bits 31:16 the translation agent's ID, bits 2:0
-       the completion count, DW3 the ITag vector
+     - Msg, 4-DW header routed by ID (001/10010), Length 0, code 02h,
+       requester ID of the function, DW2 bits 31:16 the translation agent's
+       ID, bits 2:0 the completion count, DW3 the ITag vector
 
 Byte count and lower address follow the Base Specification rules from the
 request's length and byte enables. A register read returns whole DWs.
+Completions and memory writes have TH, LN, TD and EP clear, and completions
+have AT 00b. The completer ID of a Cpl for a function that does not exist or
+is in FLR may hold any value.
 
 BAR map and registers
 =====================
@@ -316,7 +320,7 @@ address bits are the offset. The PF BAR0 is 64 KiB and a VF BAR0 16 KiB.
    * - 0x3000
      - MSI-X PBA
      - as the table
-   * - 0x4000
+   * - 0x4000 to 0xFFFF
      - PF global registers (PF only)
      - 1 or 2 DW
 
@@ -433,7 +437,8 @@ Ring registers (VFs, DMA ring engine)
      - RING_STATUS
      - RO
      - 0
-     - 0 running, 3:1 shutdown cause, 4 waiting for a translation
+     - 0 running, 3:1 shutdown cause, 4 waiting for a translation (0
+       while ATS is disabled for the function)
    * - 0x0128, 0x012C
      - RING_FAULT_LO, _HI
      - RO
@@ -463,7 +468,7 @@ Ring registers (VFs, DMA ring engine)
      - RING_SHUTDOWNS
      - RO
      - 0
-     - shutdowns
+     - shutdowns, counted when decided and before the status write-back
 
 .. list-table:: Shutdown causes (RING_STATUS bits 3:1)
    :header-rows: 1
@@ -489,7 +494,8 @@ Ring registers (VFs, DMA ring engine)
        different kinds
 
 RING_SIZE keeps the value written, range or not, so that enabling a ring
-with a bad size can report it. The ring registers of the PF answer UR.
+with a bad size can report it. RING_WB reads back the value last written,
+also before it takes effect. The ring registers of the PF answer UR.
 
 PF global registers
 -------------------
@@ -511,7 +517,7 @@ PF global registers
      - GLB_ERR_SENT
      - RO
      - 0
-     - error records sent
+     - error records sent, overflow records included
    * - 0x4008
      - GLB_ERR_OVF
      - RO
@@ -740,10 +746,13 @@ followed by the valid data words and then zero fill.
    * - 17
      - expired: the read waited until its deadline
    * - 18
-     - reset: the function entered FLR, or its pool was zeroized, while the
-       read waited or was being served
+     - reset: the function entered FLR while the read waited or was being
+       served, or a zeroize of its pool refused the words the read was
+       about to take
    * - 19
      - conditioner delivering (known-answer test passed)
+   * - 31:20
+     - zero
 
 - L = 1 gets the header alone at once and uses no entry. It does not mark the
   function active.
@@ -769,6 +778,11 @@ followed by the valid data words and then zero fill.
 
 A completion of 2 DW or more with no valid bytes always has the busy,
 expired or reset flag set, or lost words to double errors.
+
+A busy completion has no valid bytes and neither the expired nor the reset
+flag. A completion with the reset flag has no valid bytes and is never busy.
+It carries the expired flag as well when its deadline passed while it was
+being served. A read of 1 DW is never busy or expired.
 
 Words are delivered in pool order. A word read with a double error is
 dropped, and the read packs the words that remain, so its valid byte count
@@ -917,13 +931,17 @@ writing the consumer index. Entry i is at RING_BASE + 64i.
   shutdown requests vector 1 once its write-back has been taken.
 - Data, write-back and message of a ring leave in that order.
 
-Enabling a ring (RING_CTRL bit 0 from 0 to 1) clears RING_PROD, RING_CONS
-and the entry counts and checks RING_BASE and RING_SIZE. A size outside 6 to
-14 or a base not aligned to 2^k x 64 bytes shuts the ring down at once.
+Enabling a ring (RING_CTRL bit 0 from 0 to 1) clears RING_PROD, RING_CONS,
+the shutdown cause and the entries counted toward the threshold, and checks
+RING_SIZE and then RING_BASE. A size outside 6 to 14 shuts the ring down at
+once with cause 3, and a good size with a base not aligned to 2^k x 64 bytes
+with cause 2. The ring counters (RING_ENTRIES to RING_SHUTDOWNS) are not
+cleared by an enable.
 Clearing the enable stops the ring. Its writes not yet taken by the TX
 arbiter are dropped and counted in RING_DISCARDS, and no write-back or
 message follows. While a ring is enabled, writes to RING_BASE and RING_SIZE
-are ignored and a write to RING_WB takes effect at the next write-back.
+are ignored and a write to RING_WB takes effect at the next write-back. A
+write-back already enqueued at the time of the write may go to either address.
 A doorbell while the ring is disabled or shut down is stored in RING_CONS
 and has no other effect, and the next enable clears it. A doorbell that moves the consumer
 outside the range from the consumer to the producer, or names an index of
@@ -932,7 +950,8 @@ outside the range from the consumer to the producer, or names an index of
 A shutdown stops the ring, drops its writes not yet taken by the TX
 arbiter, records its cause in RING_STATUS (and for a translation fault the
 IOVA in RING_FAULT), sends the status write-back and requests vector 1.
-Only a new enable restarts it.
+Only a new enable restarts it. RING_CTRL bit 0 stays set after a shutdown,
+so software writes 0 and then 1 to restart the ring.
 
 Bus mastering off stops every ring of the function and drops its unsent
 writes, but leaves the rings enabled. They resume when bus mastering
@@ -1106,7 +1125,15 @@ Where requests meet
        restarted
    * - FLR and a held read of the function
      - the read completes at once, empty, with the reset flag; a read
-       already past RX decode when the FLR starts completes the same way
+       already past RX decode when the FLR starts completes the same way,
+       unless its words were already taken (see "Resets")
+   * - zeroize or FLR and a read that was to take words at once
+     - the pool refuses the take, and the read completes empty with the
+       reset flag
+   * - FLR of f and a translation request of f outstanding
+     - its completion is discarded and nothing is installed; while
+       ``flr_req[f]`` is high it may also be reported as an unexpected
+       completion of f
    * - PF recover and a window in the conditioner
      - a window already handed to the conditioner keeps its quarantine flag
        and completes or is dropped as before
@@ -1116,6 +1143,9 @@ Where requests meet
      - the new value applies from the next refill pick or the next arrival
    * - an error while the error queue is full
      - pending bit set, header dropped, one overflow record later
+   * - several errors reported in one cycle
+     - order free; they enter the queue one after another, and those that
+       find it full set their pending bits
    * - a doorbell and an entry write of the same ring
      - the doorbell is checked against the producer index after the write
    * - a ring disable, bus mastering off, ATS enable fall or FLR and a ring
@@ -1151,8 +1181,7 @@ Resets
        are lost. While reset is asserted and until it is released inside,
        ``rx_ready``, ``rx_np_ok``, ``tx_valid``, ``err_valid`` and
        ``flr_done`` are low, so no port accepts or offers a transfer. RX
-       opens once the requester-ID table is built, within 40 cycles of the
-       release.
+       opens once the requester-ID table is built (see "Beats").
    * - FLR of function f
      - Requests to f are answered with UR; f's held reads complete with the
        reset flag; its ring stops and its unsent ring writes and write-backs
@@ -1160,7 +1189,10 @@ Resets
        MSI-X state and registers return to reset values; its TLPs already
        queued leave; then ``flr_done[f]`` rises. A window-read completion
        whose words were taken before the FLR started is one of those queued
-       TLPs and leaves with its words.
+       TLPs and leaves with its words. The registers of f keep their reset
+       values until ``flr_req[f]`` falls, so events of f in that time are
+       not counted. A VF FLR leaves the VF's POOL_CFG and HRT_CFG, which
+       are PF registers.
    * - FLR of the PF, or VF Enable falling
      - The FLR of every VF runs as well. The PF's ``flr_done`` waits for all
        of them, and requests to a VF are answered with UR until its reset
@@ -1238,6 +1270,11 @@ reported once.
 - Translation completions and invalidate requests with EP set or a length
   that does not match their data are dropped and reported. An invalidate
   request to a function that does not exist is an unsupported request.
+- The FLR part of the function check applies to requests. A translation
+  completion for a function in FLR gets no unsupported-request report (see
+  "Where requests meet").
+- The Cpl UR of a malformed request may carry any byte count and lower
+  address.
 
 Errors found after RX decode reach the error port through the same queue.
 
