@@ -20,6 +20,10 @@
 #define CM_FN_BUSY          0x0018u /* busy window completions */
 #define CM_FN_HELD          0x001Cu /* [3:0] held reads waiting */
 #define CM_FN_MSGS          0x0020u /* MSI-X messages sent */
+#define CM_FN_ID_FUNC(v)    ((v) & 0x3Fu)
+#define CM_FN_ID_RID(v)     (((v) >> 16) & 0xFFFFu)
+#define CM_FN_LEVEL_MASK    0x3FFu
+#define CM_FN_HELD_MASK     0xFu
 
 /* Ring, VFs */
 #define CM_RING_BASE_LO     0x0100u
@@ -39,6 +43,15 @@
 #define CM_RING_MSGS        0x0138u
 #define CM_RING_DISCARDS    0x013Cu
 #define CM_RING_SHUTDOWNS   0x0140u
+#define CM_RING_ENTRY_BYTES 64u
+#define CM_RING_BASE_LO_MASK 0xFFFFFFC0u
+#define CM_RING_WB_LO_MASK  0xFFFFFFF8u
+#define CM_RING_SIZE_MASK   0xFu
+#define CM_RING_SIZE_RESET  6u
+#define CM_RING_INDEX_MASK  0x3FFFu           /* RING_CONS, RING_PROD */
+#define CM_RING_THRESH_MASK 0x7FFFu
+#define CM_RING_WB_PROD_DW  0u                /* write-back payload */
+#define CM_RING_WB_STATUS_DW 1u
 #define CM_RING_ENABLE      (1u << 0)         /* RING_CTRL */
 #define CM_RING_RUNNING     (1u << 0)         /* RING_STATUS */
 #define CM_RING_CAUSE(v)    (((v) >> 1) & 7u)
@@ -50,7 +63,7 @@
 #define CM_CAUSE_XLAT_W     4u
 #define CM_CAUSE_XLAT_UR    5u
 #define CM_CAUSE_XLAT_CA    6u
-#define CM_CAUSE_XLAT_TIMEOUT 7u
+#define CM_CAUSE_XLAT_TIMEOUT 7u /* also two faults of different kinds */
 #define CM_RING_K_MIN       6u
 #define CM_RING_K_MAX       14u
 
@@ -60,6 +73,8 @@
 #define CM_MSIX_DATA(v)     (0x2008u + 16u * (v))
 #define CM_MSIX_CTRL(v)     (0x200Cu + 16u * (v))
 #define CM_MSIX_MASK        (1u << 0)
+#define CM_MSIX_ADDR_LO_MASK 0xFFFFFFFCu
+#define CM_MSIX_VECTORS     2u
 #define CM_PBA_LO           0x3000u
 #define CM_PBA_HI           0x3004u
 #define CM_VEC_HEALTH       0u /* PF */
@@ -99,6 +114,7 @@
 #define CM_CND_KAT_PASS     (1u << 1)
 #define CM_CND_KAT_FAIL     (1u << 2)
 #define CM_CND_ENABLED      (1u << 3)
+#define CM_CND_STATUS_RESET CM_CND_KAT_BUSY
 #define CM_CND_DIGESTS      0x4508u
 #define CM_CND_QDROPS       0x450Cu
 
@@ -113,14 +129,30 @@
 #define CM_POOL_CFG(f)      (0x4700u + 4u * (f))
 #define CM_POOL_CFG_WEIGHT(w) ((w) & 0xFu)       /* 1 to 8 */
 #define CM_POOL_CFG_CAP(c)  (((c) & 0x7Fu) << 8)  /* blocks, 2 to 64 */
+#define CM_POOL_CFG_WEIGHT_OF(v) ((v) & 0xFu)
+#define CM_POOL_CFG_CAP_OF(v) (((v) >> 8) & 0x7Fu)
+#define CM_POOL_CFG_RESET   0x4008u
+#define CM_POOL_WEIGHT_MIN  1u
+#define CM_POOL_WEIGHT_MAX  8u
+#define CM_POOL_CAP_MIN     2u
+#define CM_POOL_CAP_MIN_RING 4u /* used with an enabled ring */
+#define CM_POOL_CAP_MAX     64u
+#define CM_POOL_BLOCK_WORDS 8u
+#define CM_POOL_WORDS       512u
 
 /* PF global: held reads */
 #define CM_HRT_CFG(f)       (0x4800u + 4u * (f)) /* [3:0] limit, 1 to 8 */
+#define CM_HRT_LIMIT_MIN    1u
+#define CM_HRT_LIMIT_MAX    8u
+#define CM_HRT_CFG_RESET    2u
 #define CM_HRT_BUSY         0x4900u
 #define CM_HRT_EXPIRED      0x4904u
 
 /* PF global: translation cache */
 #define CM_ATC_TIMEOUT      0x4A00u /* [19:0] cycles, 1,024 at least */
+#define CM_ATC_TIMEOUT_MASK 0xFFFFFu
+#define CM_ATC_TIMEOUT_MIN  1024u
+#define CM_ATC_TIMEOUT_RESET 0x8000u
 #define CM_ATC_REQS         0x4A04u
 #define CM_ATC_MISSES       0x4A08u
 #define CM_ATC_FAULTS       0x4A0Cu
