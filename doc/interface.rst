@@ -935,8 +935,8 @@ Enabling a ring (RING_CTRL bit 0 from 0 to 1) clears RING_PROD, RING_CONS,
 the shutdown cause and the entries counted toward the threshold, and checks
 RING_SIZE and then RING_BASE. A size outside 6 to 14 shuts the ring down at
 once with cause 3, and a good size with a base not aligned to 2^k x 64 bytes
-with cause 2. The ring counters (RING_ENTRIES to RING_SHUTDOWNS) are not
-cleared by an enable.
+with cause 2. RING_ENTRIES, RING_WBS, RING_MSGS and RING_SHUTDOWNS keep
+counting across an enable.
 Clearing the enable stops the ring. Its writes not yet taken by the TX
 arbiter are dropped and counted in RING_DISCARDS, and no write-back or
 message follows. While a ring is enabled, writes to RING_BASE and RING_SIZE
