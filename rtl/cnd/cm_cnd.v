@@ -1,47 +1,54 @@
 // SHA-256 conditioner: two interleaved hash contexts from raw windows to digests.
+`include "cm_widths.vh"
+
 module cm_cnd (
     input wire clk,
     input wire rst_n,
 
     // REGISTER BUS
-    input  wire        rb_valid,
-    input  wire        rb_write,
-    input  wire [ 5:0] rb_func,
-    input  wire [15:0] rb_addr,
-    input  wire [31:0] rb_wdata,
-    input  wire [ 3:0] rb_be,
-    output wire        cnd_rb_hit,
-    output wire [31:0] cnd_rb_rdata,
+    input  wire                  rb_valid,
+    input  wire                  rb_write,
+    input  wire [`CM_FUNC_W-1:0] rb_func,
+    input  wire [          15:0] rb_addr,
+    input  wire [          31:0] rb_wdata,
+    input  wire [           3:0] rb_be,
+    output wire                  cnd_rb_hit,
+    output wire [          31:0] cnd_rb_rdata,
 
     // SOURCE FRONT END
-    input  wire [   3:0] sfe_cnd_blk_valid,
-    input  wire [   3:0] sfe_cnd_blk_last,
-    input  wire [   7:0] sfe_cnd_blk_slot,
-    input  wire [  31:0] sfe_cnd_blk_seq,
-    input  wire [2047:0] sfe_cnd_blk_data,
-    output wire [   3:0] cnd_sfe_blk_take,
-    input  wire [  15:0] sfe_cnd_quar,
-    output wire          cnd_sfe_rel_valid,
-    output wire [   1:0] cnd_sfe_rel_src,
-    output wire [   1:0] cnd_sfe_rel_slot,
+    input  wire [            `CM_NSRC-1:0] sfe_cnd_blk_valid,
+    input  wire [            `CM_NSRC-1:0] sfe_cnd_blk_last,
+    input  wire [ `CM_NSRC*`CM_SLOT_W-1:0] sfe_cnd_blk_slot,
+    input  wire [  `CM_NSRC*`CM_SEQ_W-1:0] sfe_cnd_blk_seq,
+    input  wire [`CM_NSRC*`CM_BLOCK_W-1:0] sfe_cnd_blk_data,
+    output wire [            `CM_NSRC-1:0] cnd_sfe_blk_take,
+    input  wire [  `CM_NSRC*`CM_NSLOT-1:0] sfe_cnd_quar,
+    output wire                            cnd_sfe_rel_valid,
+    output wire [           `CM_SRC_W-1:0] cnd_sfe_rel_src,
+    output wire [          `CM_SLOT_W-1:0] cnd_sfe_rel_slot,
 
     // POOL MANAGER
-    output wire         cnd_pool_valid,
-    input  wire         pool_cnd_ready,
-    output wire [255:0] cnd_pool_digest,
-    output wire [  1:0] cnd_pool_src,
+    output wire                    cnd_pool_valid,
+    input  wire                    pool_cnd_ready,
+    output wire [`CM_DIGEST_W-1:0] cnd_pool_digest,
+    output wire [   `CM_SRC_W-1:0] cnd_pool_src,
 
     // STATUS
     output wire cnd_kat_ok,
     output wire cnd_ctl_kat_fail
 );
 
+  // The shared include file holds more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   // Each module uses only some of the shared constants
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_sha256.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam BLK = 512;
+  localparam BLK = CM_BLOCK_W;
   localparam WORD = 32;
   localparam CONTEXTS = 2;
 
@@ -67,38 +74,38 @@ module cm_cnd (
     end
   end
 
-  wire         stage1_ctx = ~cnd_phase_q;
-  wire         stage2_ctx = cnd_phase_q;
+  wire                   stage1_ctx = ~cnd_phase_q;
+  wire                   stage2_ctx = cnd_phase_q;
 
   // CONTEXT SIGNALS
-  wire [255:0] fin_out;
-  wire [255:0] mid_out;
-  wire         pick_ok;
-  wire [  1:0] pick_src;
-  wire         take;
-  wire         kat_start;
-  wire         kat_clear;
-  wire         accept;
-  reg          out_valid_q;
-  reg          out_ctx_q;
+  wire [CM_DIGEST_W-1:0] fin_out;
+  wire [CM_DIGEST_W-1:0] mid_out;
+  wire                   pick_ok;
+  wire [   CM_SRC_W-1:0] pick_src;
+  wire                   take;
+  wire                   kat_start;
+  wire                   kat_clear;
+  wire                   accept;
+  reg                    out_valid_q;
+  reg                    out_ctx_q;
 
-  wire         ctx_free                  [0:CONTEXTS-1];
-  wire         ctx_idle                  [0:CONTEXTS-1];
-  wire         ctx_done                  [0:CONTEXTS-1];
-  wire         ctx_kat_done              [0:CONTEXTS-1];
-  wire         ctx_prep_load             [0:CONTEXTS-1];
-  wire [ 31:0] ctx_init_h                [0:CONTEXTS-1];
-  wire [  5:0] ctx_k_index               [0:CONTEXTS-1];
-  wire [  3:0] ctx_b0_busy               [0:CONTEXTS-1];
-  wire         ctx_load_hc               [0:CONTEXTS-1];
-  wire         ctx_win_load              [0:CONTEXTS-1];
-  wire [  1:0] ctx_win_sel               [0:CONTEXTS-1];
-  wire         ctx_win_hold              [0:CONTEXTS-1];
-  wire         ctx_mid_write             [0:CONTEXTS-1];
-  wire         ctx_drop                  [0:CONTEXTS-1];
-  wire [  1:0] ctx_src                   [0:CONTEXTS-1];
-  wire [  1:0] ctx_slot                  [0:CONTEXTS-1];
-  wire [255:0] ctx_hc                    [0:CONTEXTS-1];
+  wire                   ctx_free                  [0:CONTEXTS-1];
+  wire                   ctx_idle                  [0:CONTEXTS-1];
+  wire                   ctx_done                  [0:CONTEXTS-1];
+  wire                   ctx_kat_done              [0:CONTEXTS-1];
+  wire                   ctx_prep_load             [0:CONTEXTS-1];
+  wire [           31:0] ctx_init_h                [0:CONTEXTS-1];
+  wire [            5:0] ctx_k_index               [0:CONTEXTS-1];
+  wire [    CM_NSRC-1:0] ctx_b0_busy               [0:CONTEXTS-1];
+  wire                   ctx_load_hc               [0:CONTEXTS-1];
+  wire                   ctx_win_load              [0:CONTEXTS-1];
+  wire [            1:0] ctx_win_sel               [0:CONTEXTS-1];
+  wire                   ctx_win_hold              [0:CONTEXTS-1];
+  wire                   ctx_mid_write             [0:CONTEXTS-1];
+  wire                   ctx_drop                  [0:CONTEXTS-1];
+  wire [   CM_SRC_W-1:0] ctx_src                   [0:CONTEXTS-1];
+  wire [  CM_SLOT_W-1:0] ctx_slot                  [0:CONTEXTS-1];
+  wire [CM_DIGEST_W-1:0] ctx_hc                    [0:CONTEXTS-1];
 
   genvar c;
   generate
@@ -110,7 +117,7 @@ module cm_cnd (
           .take     (take && stage2_ctx == c),
           .take_last(sfe_cnd_blk_last[pick_src]),
           .take_src (pick_src),
-          .take_slot(sfe_cnd_blk_slot[2*pick_src+:2]),
+          .take_slot(sfe_cnd_blk_slot[CM_SLOT_W*pick_src+:CM_SLOT_W]),
           .mid_data (mid_out),
           .kat_start(kat_start),
           .kat_clear(kat_clear),
@@ -170,7 +177,7 @@ module cm_cnd (
   reg [BLK-1:0] win_blk;
   wire [31:0] word0;
   wire [31:0] word1;
-  wire [255:0] state;
+  wire [CM_DIGEST_W-1:0] state;
 
   assign win_sel = ctx_win_sel[stage2_ctx];
 
@@ -305,13 +312,13 @@ module cm_cnd (
   assign cnd_pool_src   = ctx_src[out_ctx_q];
 
   // SLOT RELEASE
-  reg  [CONTEXTS-1:0] rel_pend_q;
-  reg  [         1:0] rel_src_q      [0:CONTEXTS-1];
-  reg  [         1:0] rel_slot_q     [0:CONTEXTS-1];
-  reg                 rel_valid_q;
-  reg  [         1:0] rel_out_src_q;
-  reg  [         1:0] rel_out_slot_q;
-  wire [CONTEXTS-1:0] rel_event;
+  reg  [ CONTEXTS-1:0] rel_pend_q;
+  reg  [ CM_SRC_W-1:0] rel_src_q      [0:CONTEXTS-1];
+  reg  [CM_SLOT_W-1:0] rel_slot_q     [0:CONTEXTS-1];
+  reg                  rel_valid_q;
+  reg  [ CM_SRC_W-1:0] rel_out_src_q;
+  reg  [CM_SLOT_W-1:0] rel_out_slot_q;
+  wire [ CONTEXTS-1:0] rel_event;
 
   assign rel_event[0] = (accept && !out_ctx_q) || ctx_drop[0];
   assign rel_event[1] = (accept && out_ctx_q) || ctx_drop[1];

@@ -1,36 +1,43 @@
 // Job control and chaining value of one hash context.
+`include "cm_widths.vh"
+
 module cm_cnd_ctx (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         at_s2,      // this context is in round stage 2
-    input  wire         take,       // copy the picked sfe head block now
-    input  wire         take_last,
-    input  wire [  1:0] take_src,
-    input  wire [  1:0] take_slot,
-    input  wire [255:0] mid_data,   // midstate of take_src
-    input  wire         kat_start,
-    input  wire         kat_clear,
-    input  wire [255:0] fin_out,
-    input  wire [ 15:0] quar,
-    input  wire         accept,     // the pool took this context's digest
-    output wire         free,       // may take a block in this cycle
-    output wire         idle,
-    output wire         done,
-    output wire         kat_done,
-    output wire         prep_load,  // next pass of this context prepares a block
-    output wire [ 31:0] init_h,     // word h of the chaining value being loaded
-    output wire [  5:0] k_index,    // K needed in the next pass
-    output wire [  3:0] b0_busy,    // one-hot source of a block 0 in flight
-    output wire         load_hc,
-    output wire         win_load,
-    output wire [  1:0] win_sel,
-    output wire         win_hold,
-    output wire         mid_write,
-    output wire         drop,
-    output wire [  1:0] src,
-    output wire [  1:0] slot,
-    output wire [255:0] hc
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          at_s2,      // this context is in round stage 2
+    input  wire                          take,       // copy the picked sfe head block now
+    input  wire                          take_last,
+    input  wire [         `CM_SRC_W-1:0] take_src,
+    input  wire [        `CM_SLOT_W-1:0] take_slot,
+    input  wire [      `CM_DIGEST_W-1:0] mid_data,   // midstate of take_src
+    input  wire                          kat_start,
+    input  wire                          kat_clear,
+    input  wire [      `CM_DIGEST_W-1:0] fin_out,
+    input  wire [`CM_NSRC*`CM_NSLOT-1:0] quar,
+    input  wire                          accept,     // the pool took this context's digest
+    output wire                          free,       // may take a block in this cycle
+    output wire                          idle,
+    output wire                          done,
+    output wire                          kat_done,
+    output wire                          prep_load,  // next pass of this context prepares a block
+    output wire [                  31:0] init_h,     // word h of the chaining value being loaded
+    output wire [                   5:0] k_index,    // K needed in the next pass
+    output wire [          `CM_NSRC-1:0] b0_busy,    // one-hot source of a block 0 in flight
+    output wire                          load_hc,
+    output wire                          win_load,
+    output wire [                   1:0] win_sel,
+    output wire                          win_hold,
+    output wire                          mid_write,
+    output wire                          drop,
+    output wire [                   1:0] src,
+    output wire [                   1:0] slot,
+    output wire [      `CM_DIGEST_W-1:0] hc
 );
+
+  // The shared include file holds more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // Each module uses only some of the shared constants
   /* verilator lint_off UNUSEDPARAM */
@@ -59,21 +66,21 @@ module cm_cnd_ctx (
 
   localparam LAST_ROUND = 6'd63;
 
-  reg  [  2:0] state_q;
-  reg  [  1:0] job_q;
-  reg  [  1:0] step_q;
-  reg  [  5:0] rnd_q;
-  reg  [  1:0] src_q;
-  reg  [  1:0] slot_q;
-  reg  [255:0] hc_q;
+  reg  [            2:0] state_q;
+  reg  [            1:0] job_q;
+  reg  [            1:0] step_q;
+  reg  [            5:0] rnd_q;
+  reg  [   CM_SRC_W-1:0] src_q;
+  reg  [  CM_SLOT_W-1:0] slot_q;
+  reg  [CM_DIGEST_W-1:0] hc_q;
 
   // STEP DECODE
-  wire         fin_now;
-  wire         fin_blk0_job;
-  wire         fin_next_blk;
-  wire         fin_last;
-  wire         quar_hit;
-  wire         kat_go;
+  wire                   fin_now;
+  wire                   fin_blk0_job;
+  wire                   fin_next_blk;
+  wire                   fin_last;
+  wire                   quar_hit;
+  wire                   kat_go;
 
   assign fin_now      = at_s2 && (state_q == ST_FIN);
   assign fin_blk0_job = fin_now && (job_q == JOB_B0);
@@ -144,7 +151,7 @@ module cm_cnd_ctx (
   end
 
   // CHAINING VALUE
-  wire [255:0] hc_next;
+  wire [CM_DIGEST_W-1:0] hc_next;
 
   assign hc_next = take ? (take_last ? mid_data : CM_SHA256_IV) : kat_go ? CM_SHA256_IV : fin_out;
 

@@ -1,14 +1,21 @@
 // Feed-forward addition that closes a compression, split like the round.
+`include "cm_widths.vh"
+
 module cm_cnd_fin (
-    input  wire         clk,
-    input  wire [255:0] state_q,  // working variables of the stage-1 context
+    input  wire                    clk,
+    input  wire [`CM_DIGEST_W-1:0] state_q,  // working variables of the stage-1 context
     // Stage 1 adds the low halves of each word and stage 2 the high halves.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [255:0] hc_s1,    // chaining value of the stage-1 context
-    input  wire [255:0] hc_s2,    // chaining value of the stage-2 context
+    input  wire [`CM_DIGEST_W-1:0] hc_s1,    // chaining value of the stage-1 context
+    input  wire [`CM_DIGEST_W-1:0] hc_s2,    // chaining value of the stage-2 context
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [255:0] fin_out   // valid in the stage-2 cycle that follows
+    output wire [`CM_DIGEST_W-1:0] fin_out   // valid in the stage-2 cycle that follows
 );
+
+  // The shared include file holds more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam WORD = 32;
   localparam HALF = 16;

@@ -1,32 +1,39 @@
 // Source midstates and the choice of the oldest eligible head block.
+`include "cm_widths.vh"
+
 module cm_cnd_pick (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [  3:0] blk_valid,
-    input  wire [  3:0] blk_last,
-    input  wire [ 31:0] blk_seq,
-    input  wire [  3:0] b0_busy,    // a block 0 of that source is in a context
-    input  wire         take,       // the picked block is copied this cycle
-    input  wire         mid_write,
-    input  wire [  1:0] mid_src,
-    input  wire [255:0] mid_in,
-    output wire         pick_ok,    // picked block is still eligible
-    output wire [  1:0] pick_src,
-    output wire [255:0] mid_out     // midstate of pick_src
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire [          `CM_NSRC-1:0] blk_valid,
+    input  wire [          `CM_NSRC-1:0] blk_last,
+    input  wire [`CM_NSRC*`CM_SEQ_W-1:0] blk_seq,
+    input  wire [          `CM_NSRC-1:0] b0_busy,    // a block 0 of that source is in a context
+    input  wire                          take,       // the picked block is copied this cycle
+    input  wire                          mid_write,
+    input  wire [         `CM_SRC_W-1:0] mid_src,
+    input  wire [      `CM_DIGEST_W-1:0] mid_in,
+    output wire                          pick_ok,    // picked block is still eligible
+    output wire [         `CM_SRC_W-1:0] pick_src,
+    output wire [      `CM_DIGEST_W-1:0] mid_out     // midstate of pick_src
 );
 
-  localparam SOURCES = 4;
-  localparam STAMP = 8;
+  // The shared include file holds more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  reg  [        3:0] mid_valid_q;
-  reg  [      255:0] mid_q        [0:SOURCES-1];
-  reg                pick_valid_q;
-  reg  [        1:0] pick_src_q;
+  localparam SOURCES = CM_NSRC;
+  localparam STAMP = CM_SEQ_W;
+
+  reg  [    CM_NSRC-1:0] mid_valid_q;
+  reg  [CM_DIGEST_W-1:0] mid_q        [0:SOURCES-1];
+  reg                    pick_valid_q;
+  reg  [   CM_SRC_W-1:0] pick_src_q;
 
   // ELIGIBILITY
-  wire [SOURCES-1:0] eligible;
-  wire [SOURCES-1:0] taken;
-  wire [SOURCES-1:0] candidate;
+  wire [    SOURCES-1:0] eligible;
+  wire [    SOURCES-1:0] taken;
+  wire [    SOURCES-1:0] candidate;
 
   assign eligible  = blk_valid & ((blk_last & mid_valid_q) | (~blk_last & ~mid_valid_q & ~b0_busy));
   assign taken     = take ? (4'b0001 << pick_src_q) : 4'b0000;

@@ -1,34 +1,38 @@
 // Conditioner registers in the PF global space.
+`include "cm_widths.vh"
+
 module cm_cnd_regs (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        rb_valid,
-    input  wire        rb_write,
-    input  wire [ 5:0] rb_func,
-    input  wire [15:0] rb_addr,
-    input  wire [31:0] rb_wdata,
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  rb_valid,
+    input  wire                  rb_write,
+    input  wire [`CM_FUNC_W-1:0] rb_func,
+    input  wire [          15:0] rb_addr,
+    input  wire [          31:0] rb_wdata,
     // Only CND_CTRL bit 0 is writable, so byte lanes 1 to 3 carry nothing.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 3:0] rb_be,
+    input  wire [           3:0] rb_be,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg         cnd_rb_hit,
-    output reg  [31:0] cnd_rb_rdata,
-    input  wire        kat_busy,
-    input  wire        kat_pass,
-    input  wire        kat_fail,
-    input  wire        enabled,
-    input  wire        digest_inc,
-    input  wire        qdrop_inc,
-    output wire        kat_run
+    output reg                   cnd_rb_hit,
+    output reg  [          31:0] cnd_rb_rdata,
+    input  wire                  kat_busy,
+    input  wire                  kat_pass,
+    input  wire                  kat_fail,
+    input  wire                  enabled,
+    input  wire                  digest_inc,
+    input  wire                  qdrop_inc,
+    output wire                  kat_run
 );
 
-  localparam [15:0] ADDR_CND_CTRL = 16'h4500;
-  localparam [15:0] ADDR_CND_STATUS = 16'h4504;
-  localparam [15:0] ADDR_CND_DIGESTS = 16'h4508;
-  localparam [15:0] ADDR_CND_QDROPS = 16'h450C;
-  localparam [5:0] FUNC_PF = 6'd0;
+  // The shared include file holds more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  localparam CTRL_KAT_RUN = 0;
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include file holds more fields than one module uses.
+  `include "cm_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   reg  [31:0] digests_q;
   reg  [31:0] qdrops_q;
@@ -43,19 +47,22 @@ module cm_cnd_regs (
   wire        hit;
   reg  [31:0] read_data;
 
-  assign sel_ctrl = (rb_addr == ADDR_CND_CTRL);
-  assign sel_status = (rb_addr == ADDR_CND_STATUS);
-  assign sel_digests = (rb_addr == ADDR_CND_DIGESTS);
-  assign sel_qdrops = (rb_addr == ADDR_CND_QDROPS);
-  assign hit         = rb_valid && (rb_func == FUNC_PF) &&
+  assign sel_ctrl = (rb_addr == CM_CND_CTRL);
+  assign sel_status = (rb_addr == CM_CND_STATUS);
+  assign sel_digests = (rb_addr == CM_CND_DIGESTS);
+  assign sel_qdrops = (rb_addr == CM_CND_QDROPS);
+  assign hit         = rb_valid && (rb_func == {CM_FUNC_W{1'b0}}) &&
                        (sel_ctrl || sel_status || sel_digests || sel_qdrops);
 
-  assign kat_run = hit && rb_write && sel_ctrl && rb_be[0] && rb_wdata[CTRL_KAT_RUN];
+  assign kat_run = hit && rb_write && sel_ctrl && rb_be[0] && rb_wdata[CM_CND_CTRL_KAT_RUN];
 
   always @(*) begin
     read_data = 32'h0;
     if (sel_status) begin
-      read_data[3:0] = {enabled, kat_fail, kat_pass, kat_busy};
+      read_data[CM_CND_ST_KAT_BUSY] = kat_busy;
+      read_data[CM_CND_ST_KAT_PASS] = kat_pass;
+      read_data[CM_CND_ST_KAT_FAIL] = kat_fail;
+      read_data[CM_CND_ST_ENABLED]  = enabled;
     end
     if (sel_digests) begin
       read_data = digests_q;

@@ -1,15 +1,22 @@
 // Two-stage SHA-256 round datapath shared by the two contexts.
+`include "cm_widths.vh"
+
 module cm_cnd_round (
-    input  wire         clk,
-    input  wire         load_hc,    // stage-2 context restarts from its chaining value
-    input  wire [255:0] hc_s2,      // chaining value of the stage-2 context
-    input  wire         prep_load,  // stage-2 context starts a block, next pass prepares
-    input  wire [ 31:0] init_h,     // word h of the new chaining value
-    input  wire [  5:0] k_index,    // K for the next pass of the stage-2 context
-    input  wire [ 31:0] word0_q,    // window word 0 (W[t])
-    input  wire [ 31:0] word1_q,    // window word 1 (W[t+1])
-    output wire [255:0] state_q
+    input  wire                    clk,
+    input  wire                    load_hc,    // stage-2 context restarts from its chaining value
+    input  wire [`CM_DIGEST_W-1:0] hc_s2,      // chaining value of the stage-2 context
+    input  wire                    prep_load,  // stage-2 context starts a block, next pass prepares
+    input  wire [            31:0] init_h,     // word h of the new chaining value
+    input  wire [             5:0] k_index,    // K for the next pass of the stage-2 context
+    input  wire [            31:0] word0_q,    // window word 0 (W[t])
+    input  wire [            31:0] word1_q,    // window word 1 (W[t+1])
+    output wire [`CM_DIGEST_W-1:0] state_q
 );
+
+  // The shared include file holds more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // Each module uses only some of the shared constants
   /* verilator lint_off UNUSEDPARAM */

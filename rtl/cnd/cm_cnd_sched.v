@@ -1,16 +1,23 @@
 // SHA-256 message schedule window, split over the two round stages.
+`include "cm_widths.vh"
+
 module cm_cnd_sched (
-    input  wire         clk,
-    input  wire         load,      // stage-2 context starts a new block
-    input  wire [511:0] load_blk,  // W[0] in bits 511:480
-    input  wire         hold,      // stage-2 context ends its preparation pass
-    output wire [ 31:0] word0_q,
-    output wire [ 31:0] word1_q
+    input  wire                   clk,
+    input  wire                   load,      // stage-2 context starts a new block
+    input  wire [`CM_BLOCK_W-1:0] load_blk,  // W[0] in the top word
+    input  wire                   hold,      // stage-2 context ends its preparation pass
+    output wire [           31:0] word0_q,
+    output wire [           31:0] word1_q
 );
+
+  // The shared include file holds more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam WORD = 32;
   localparam HALF = 16;
-  localparam BLK = 512;
+  localparam BLK = CM_BLOCK_W;
 
   // WINDOW (STAGE-1 INPUT), W[t] in the top word
   reg  [ BLK-1:0] win_q;

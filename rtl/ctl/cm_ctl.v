@@ -1,64 +1,66 @@
 // Function control: requester IDs, FLR sequencing, the error port and the PF global registers.
+`include "cm_widths.vh"
+
 module cm_ctl (
     input wire clk,
     input wire rst_n,
 
     // SIDEBAND
-    input  wire [32:0] flr_req,
-    output wire [32:0] flr_done,
-    input  wire        vf_enable,
-    input  wire [ 5:0] num_vfs,
-    input  wire [15:0] pf_rid,
-    input  wire [15:0] first_vf_offset,
-    input  wire [15:0] vf_stride,
+    input  wire [ `CM_NFUNC-1:0] flr_req,
+    output wire [ `CM_NFUNC-1:0] flr_done,
+    input  wire                  vf_enable,
+    input  wire [`CM_FUNC_W-1:0] num_vfs,
+    input  wire [ `CM_RID_W-1:0] pf_rid,
+    input  wire [          15:0] first_vf_offset,
+    input  wire [          15:0] vf_stride,
 
     // ERROR PORT
-    output wire         err_valid,
-    input  wire         err_ready,
-    output wire [  5:0] err_func,
-    output wire [  2:0] err_type,
-    output wire         err_hdr_valid,
-    output wire         err_overflow,
-    output wire [127:0] err_hdr,
+    output wire                      err_valid,
+    input  wire                      err_ready,
+    output wire [    `CM_FUNC_W-1:0] err_func,
+    output wire [`CM_ERR_TYPE_W-1:0] err_type,
+    output wire                      err_hdr_valid,
+    output wire                      err_overflow,
+    output wire [    `CM_BEAT_W-1:0] err_hdr,
 
     // FUNCTION STATE
-    output wire [527:0] ctl_rid,
-    output wire         ctl_ready,
-    output wire [ 32:0] ctl_func_ok,
-    output wire [ 32:0] ctl_flr_busy,
-    input  wire [ 32:0] hrt_flr_done,
-    input  wire [ 32:0] pool_flr_done,
-    input  wire [ 32:0] dma_flr_done,
-    input  wire [ 32:0] msix_flr_done,
-    input  wire [ 32:0] txa_ctl_pending,
+    output wire [`CM_NFUNC*`CM_RID_W-1:0] ctl_rid,
+    output wire                           ctl_ready,
+    output wire [          `CM_NFUNC-1:0] ctl_func_ok,
+    output wire [          `CM_NFUNC-1:0] ctl_flr_busy,
+    input  wire [          `CM_NFUNC-1:0] hrt_flr_done,
+    input  wire [          `CM_NFUNC-1:0] pool_flr_done,
+    input  wire [          `CM_NFUNC-1:0] dma_flr_done,
+    input  wire [          `CM_NFUNC-1:0] msix_flr_done,
+    input  wire [          `CM_NFUNC-1:0] txa_ctl_pending,
 
     // REPORTS
-    input wire         rxd_ctl_err_valid,
-    input wire [  5:0] rxd_ctl_err_func,
-    input wire [  2:0] rxd_ctl_err_type,
-    input wire [127:0] rxd_ctl_err_hdr,
-    input wire         atc_ctl_err_valid,
-    input wire [  5:0] atc_ctl_err_func,
-    input wire [127:0] atc_ctl_err_hdr,
-    input wire         pool_ctl_ded_valid,
-    input wire [  5:0] pool_ctl_ded_func,
-    input wire         cnd_ctl_kat_fail,
+    input wire                      rxd_ctl_err_valid,
+    input wire [    `CM_FUNC_W-1:0] rxd_ctl_err_func,
+    input wire [`CM_ERR_TYPE_W-1:0] rxd_ctl_err_type,
+    input wire [    `CM_BEAT_W-1:0] rxd_ctl_err_hdr,
+    input wire                      atc_ctl_err_valid,
+    input wire [    `CM_FUNC_W-1:0] atc_ctl_err_func,
+    input wire [    `CM_BEAT_W-1:0] atc_ctl_err_hdr,
+    input wire                      pool_ctl_ded_valid,
+    input wire [    `CM_FUNC_W-1:0] pool_ctl_ded_func,
+    input wire                      cnd_ctl_kat_fail,
 
     // MSI-X EVENT
     output reg ctl_msix_err,
 
     // REGISTER BUS
-    input  wire        rb_valid,
-    input  wire        rb_write,
+    input  wire                  rb_valid,
+    input  wire                  rb_write,
     /* verilator lint_off UNUSEDSIGNAL */
     // Every register here is read-only.
-    input  wire [31:0] rb_wdata,
-    input  wire [ 3:0] rb_be,
+    input  wire [          31:0] rb_wdata,
+    input  wire [           3:0] rb_be,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [ 5:0] rb_func,
-    input  wire [15:0] rb_addr,
-    output reg         ctl_rb_hit,
-    output reg  [31:0] ctl_rb_rdata
+    input  wire [`CM_FUNC_W-1:0] rb_func,
+    input  wire [          15:0] rb_addr,
+    output reg                   ctl_rb_hit,
+    output reg  [          31:0] ctl_rb_rdata
 );
 
   // Shared tables define more than one unit uses.
@@ -162,19 +164,26 @@ module cm_ctl (
   wire hit_vf = func_pf && (rb_addr == CM_GLB_VF);
   wire hit = hit_id || hit_glb_id || hit_sent || hit_ovf || hit_vf;
 
-  reg [15:0] rid_sel;
+  reg [CM_RID_W-1:0] rid_sel;
   integer f;
 
   always @* begin
-    rid_sel = 16'b0;
+    rid_sel = {CM_RID_W{1'b0}};
     for (f = 0; f < CM_NFUNC; f = f + 1) begin
-      if (rb_func == f[5:0]) begin
-        rid_sel = ctl_rid[16*f+:16];
+      if (rb_func == f[CM_FUNC_W-1:0]) begin
+        rid_sel = ctl_rid[CM_RID_W*f+:CM_RID_W];
       end
     end
   end
 
-  wire [31:0] glb_vf = {22'b0, flr_vf_busy, vf_enable, 2'b00, num_vfs};
+  reg [31:0] glb_vf;
+
+  always @* begin
+    glb_vf                              = 32'b0;
+    glb_vf[CM_GLB_VF_NUM_LO+:CM_FUNC_W] = num_vfs;
+    glb_vf[CM_GLB_VF_ENABLE]            = vf_enable;
+    glb_vf[CM_GLB_VF_FLR_BUSY]          = flr_vf_busy;
+  end
 
   wire [31:0] read_value = hit_id ? {rid_sel, 10'b0, rb_func}
       : hit_glb_id ? CM_GLB_ID_VALUE

@@ -1,29 +1,31 @@
 // Error record queue with per-function, per-type pending bits for records that did not fit.
+`include "cm_widths.vh"
+
 module cm_ctl_errq (
     input wire clk,
     input wire rst_n,
 
     // REPORTS
-    input wire         rxd_ctl_err_valid,
-    input wire [  5:0] rxd_ctl_err_func,
-    input wire [  2:0] rxd_ctl_err_type,
-    input wire [127:0] rxd_ctl_err_hdr,
-    input wire         atc_ctl_err_valid,
-    input wire [  5:0] atc_ctl_err_func,
-    input wire [127:0] atc_ctl_err_hdr,
-    input wire         pool_ctl_ded_valid,
-    input wire [  5:0] pool_ctl_ded_func,
-    input wire         cnd_ctl_kat_fail,
+    input wire                      rxd_ctl_err_valid,
+    input wire [    `CM_FUNC_W-1:0] rxd_ctl_err_func,
+    input wire [`CM_ERR_TYPE_W-1:0] rxd_ctl_err_type,
+    input wire [    `CM_BEAT_W-1:0] rxd_ctl_err_hdr,
+    input wire                      atc_ctl_err_valid,
+    input wire [    `CM_FUNC_W-1:0] atc_ctl_err_func,
+    input wire [    `CM_BEAT_W-1:0] atc_ctl_err_hdr,
+    input wire                      pool_ctl_ded_valid,
+    input wire [    `CM_FUNC_W-1:0] pool_ctl_ded_func,
+    input wire                      cnd_ctl_kat_fail,
 
     // ERROR PORT
-    output wire         err_valid,
-    input  wire         err_ready,
-    output wire [  5:0] err_func,
-    output wire [  2:0] err_type,
-    output wire         err_hdr_valid,
-    output wire         err_overflow,
-    output wire [127:0] err_hdr,
-    output reg          errq_spill      // an error went to the pending bits
+    output wire                      err_valid,
+    input  wire                      err_ready,
+    output wire [    `CM_FUNC_W-1:0] err_func,
+    output wire [`CM_ERR_TYPE_W-1:0] err_type,
+    output wire                      err_hdr_valid,
+    output wire                      err_overflow,
+    output wire [    `CM_BEAT_W-1:0] err_hdr,
+    output reg                       errq_spill      // an error went to the pending bits
 );
 
   // Shared tables define more than one unit uses.
@@ -35,7 +37,15 @@ module cm_ctl_errq (
   localparam DEPTH = CM_ERRQ_DEPTH;
   localparam PTR_W = 2;
   localparam CNT_W = 3;
-  localparam REC_W = 139;  // {func, type, hdr_valid, overflow, hdr}
+
+  // Record: {func, type, hdr_valid, overflow, hdr}
+  localparam REC_HDR_LO = 0;
+  localparam REC_OVERFLOW = REC_HDR_LO + CM_BEAT_W;
+  localparam REC_HDR_VALID = REC_OVERFLOW + 1;
+  localparam REC_TYPE_LO = REC_HDR_VALID + 1;
+  localparam REC_FUNC_LO = REC_TYPE_LO + CM_ERR_TYPE_W;
+  localparam REC_W = REC_FUNC_LO + CM_FUNC_W;
+
   localparam SOURCES = 5;  // overflow, rxd, atc, pool, cnd
   localparam NPEND = CM_NFUNC * CM_NERR_TYPES;
 
@@ -49,23 +59,23 @@ module cm_ctl_errq (
   wire                        errq_pop = err_valid && err_ready;
 
   // LOWEST PENDING BIT
-  reg     [              5:0] pend_func;
-  reg     [              2:0] pend_type;
+  reg     [    CM_FUNC_W-1:0] pend_func;
+  reg     [CM_ERR_TYPE_W-1:0] pend_type;
   reg     [CM_NERR_TYPES-1:0] pend_bits;
   integer                     i;
 
   always @* begin
-    pend_func = 6'd0;
+    pend_func = {CM_FUNC_W{1'b0}};
     for (i = CM_NFUNC - 1; i >= 0; i = i - 1) begin
       if (|errq_pend_q[i*CM_NERR_TYPES+:CM_NERR_TYPES]) begin
-        pend_func = i[5:0];
+        pend_func = i[CM_FUNC_W-1:0];
       end
     end
     pend_bits = errq_pend_q[pend_func*CM_NERR_TYPES+:CM_NERR_TYPES];
-    pend_type = 3'd0;
+    pend_type = {CM_ERR_TYPE_W{1'b0}};
     for (i = CM_NERR_TYPES - 1; i >= 0; i = i - 1) begin
       if (pend_bits[i]) begin
-        pend_type = i[2:0];
+        pend_type = i[CM_ERR_TYPE_W-1:0];
       end
     end
   end
@@ -98,23 +108,23 @@ module cm_ctl_errq (
     cand_valid[2] = atc_ctl_err_valid;
     cand_valid[3] = pool_ctl_ded_valid;
     cand_valid[4] = cnd_ctl_kat_fail;
-    cand_rec[0]   = {pend_func, pend_type, 1'b0, 1'b1, 128'b0};
+    cand_rec[0]   = {pend_func, pend_type, 1'b0, 1'b1, {CM_BEAT_W{1'b0}}};
     cand_rec[1]   = {rxd_ctl_err_func, rxd_ctl_err_type, 1'b1, 1'b0, rxd_ctl_err_hdr};
     cand_rec[2]   = {atc_ctl_err_func, CM_ERR_UNEXP_CPL, 1'b1, 1'b0, atc_ctl_err_hdr};
-    cand_rec[3]   = {pool_ctl_ded_func, CM_ERR_CORR_INT, 1'b0, 1'b0, 128'b0};
-    cand_rec[4]   = {6'd0, CM_ERR_UNCORR_INT, 1'b0, 1'b0, 128'b0};
+    cand_rec[3]   = {pool_ctl_ded_func, CM_ERR_CORR_INT, 1'b0, 1'b0, {CM_BEAT_W{1'b0}}};
+    cand_rec[4]   = {{CM_FUNC_W{1'b0}}, CM_ERR_UNCORR_INT, 1'b0, 1'b0, {CM_BEAT_W{1'b0}}};
   end
 
   // PLACEMENT
   // Candidates take free slots in the order above; the rest set pending bits.
-  reg     [  CNT_W-1:0] rank;
-  reg     [SOURCES-1:0] cand_take;
-  reg     [  PTR_W-1:0] cand_slot [0:SOURCES-1];
-  reg     [  NPEND-1:0] pend_set;
-  reg     [        5:0] cand_func;
-  reg     [        2:0] cand_type;
-  reg     [        5:0] pend_row;
-  integer               s;
+  reg     [        CNT_W-1:0] rank;
+  reg     [      SOURCES-1:0] cand_take;
+  reg     [        PTR_W-1:0] cand_slot [0:SOURCES-1];
+  reg     [        NPEND-1:0] pend_set;
+  reg     [    CM_FUNC_W-1:0] cand_func;
+  reg     [CM_ERR_TYPE_W-1:0] cand_type;
+  reg     [    CM_FUNC_W-1:0] pend_row;
+  integer                     s;
 
   always @* begin
     rank     = {CNT_W{1'b0}};
@@ -122,9 +132,9 @@ module cm_ctl_errq (
     for (s = 0; s < SOURCES; s = s + 1) begin
       cand_take[s] = cand_valid[s] && (rank < errq_free);
       cand_slot[s] = errq_head_q + errq_count_q[PTR_W-1:0] + rank[PTR_W-1:0];
-      cand_func    = cand_rec[s][REC_W-1-:6];
-      cand_type    = cand_rec[s][REC_W-7-:3];
-      pend_row     = (cand_func < CM_NFUNC) ? cand_func : 6'd0;
+      cand_func    = cand_rec[s][REC_FUNC_LO+:CM_FUNC_W];
+      cand_type    = cand_rec[s][REC_TYPE_LO+:CM_ERR_TYPE_W];
+      pend_row     = (cand_func < CM_NFUNC) ? cand_func : {CM_FUNC_W{1'b0}};
       if (cand_valid[s] && !cand_take[s]) begin
         pend_set[pend_row*CM_NERR_TYPES+{3'b000, cand_type}] = 1'b1;
       end
@@ -178,10 +188,10 @@ module cm_ctl_errq (
   wire [REC_W-1:0] head_rec = errq_rec_q[errq_head_q];
 
   assign err_valid     = errq_count_q != {CNT_W{1'b0}};
-  assign err_func      = head_rec[REC_W-1-:6];
-  assign err_type      = head_rec[REC_W-7-:3];
-  assign err_hdr_valid = head_rec[129];
-  assign err_overflow  = head_rec[128];
-  assign err_hdr       = head_rec[127:0];
+  assign err_func      = head_rec[REC_FUNC_LO+:CM_FUNC_W];
+  assign err_type      = head_rec[REC_TYPE_LO+:CM_ERR_TYPE_W];
+  assign err_hdr_valid = head_rec[REC_HDR_VALID];
+  assign err_overflow  = head_rec[REC_OVERFLOW];
+  assign err_hdr       = head_rec[REC_HDR_LO+:CM_BEAT_W];
 
 endmodule

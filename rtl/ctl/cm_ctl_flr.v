@@ -1,22 +1,29 @@
 // FLR sequencing per function, with a PF FLR or a VF Enable fall resetting every VF.
+`include "cm_widths.vh"
+
 module cm_ctl_flr (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [32:0] flr_req,
-    output wire [32:0] flr_done,
-    input  wire        vf_enable,
-    input  wire [ 5:0] num_vfs,
-    input  wire [32:0] hrt_flr_done,
-    input  wire [32:0] pool_flr_done,
-    input  wire [32:0] dma_flr_done,
-    input  wire [32:0] msix_flr_done,
-    input  wire [32:0] txa_ctl_pending,
-    output wire [32:0] ctl_flr_busy,
-    output reg  [32:0] ctl_func_ok,
-    output wire        flr_vf_busy
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire [ `CM_NFUNC-1:0] flr_req,
+    output wire [ `CM_NFUNC-1:0] flr_done,
+    input  wire                  vf_enable,
+    input  wire [`CM_FUNC_W-1:0] num_vfs,
+    input  wire [ `CM_NFUNC-1:0] hrt_flr_done,
+    input  wire [ `CM_NFUNC-1:0] pool_flr_done,
+    input  wire [ `CM_NFUNC-1:0] dma_flr_done,
+    input  wire [ `CM_NFUNC-1:0] msix_flr_done,
+    input  wire [ `CM_NFUNC-1:0] txa_ctl_pending,
+    output wire [ `CM_NFUNC-1:0] ctl_flr_busy,
+    output reg  [ `CM_NFUNC-1:0] ctl_func_ok,
+    output wire                  flr_vf_busy
 );
 
-  localparam NFUNC = 33;
+  // The shared include file holds more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NFUNC = CM_NFUNC;
   localparam ST_IDLE = 2'd0;
   localparam ST_BUSY = 2'd1;
   localparam ST_DONE = 2'd2;
@@ -51,7 +58,7 @@ module cm_ctl_flr (
   genvar f;
   generate
     for (f = 0; f < NFUNC; f = f + 1) begin : g_func
-      localparam [5:0] FUNC = f;
+      localparam [CM_FUNC_W-1:0] FUNC = f;
       wire waited = &flr_wait_q[f];
       wire units_done = waited && hrt_flr_done[f] && dma_flr_done[f] && msix_flr_done[f] &&
           flr_pool_q[f] &&

@@ -1,26 +1,33 @@
 // Requester ID table, rebuilt by a running sum over the VFs after any change.
+`include "cm_widths.vh"
+
 module cm_ctl_rid (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [ 15:0] pf_rid,
-    input  wire [ 15:0] first_vf_offset,
-    input  wire [ 15:0] vf_stride,
-    output wire [527:0] ctl_rid,
-    output reg          rid_valid         // a full sweep since the last change
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire [          `CM_RID_W-1:0] pf_rid,
+    input  wire [                   15:0] first_vf_offset,
+    input  wire [                   15:0] vf_stride,
+    output wire [`CM_NFUNC*`CM_RID_W-1:0] ctl_rid,
+    output reg                            rid_valid         // a full sweep since the last change
 );
 
-  localparam NVF = 32;
-  localparam IDX_W = 6;
+  // The shared include file holds more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NVF = CM_NVF;
+  localparam IDX_W = CM_FUNC_W;
 
   // SIDEBAND INPUTS
   // Registered first, so the change compare and the first sum start from flops.
-  reg [15:0] pf_rid_q;
+  reg [CM_RID_W-1:0] pf_rid_q;
   reg [15:0] first_vf_offset_q;
   reg [15:0] vf_stride_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pf_rid_q          <= 16'b0;
+      pf_rid_q          <= {CM_RID_W{1'b0}};
       first_vf_offset_q <= 16'b0;
       vf_stride_q       <= 16'b0;
     end else begin
@@ -31,11 +38,11 @@ module cm_ctl_rid (
   end
 
   // SNAPSHOT AND SWEEP
-  reg [15:0] rid_pf_q;
-  reg [15:0] rid_offset_q;
-  reg [15:0] rid_stride_q;
+  reg [CM_RID_W-1:0] rid_pf_q;
+  reg [CM_RID_W-1:0] rid_offset_q;
+  reg [CM_RID_W-1:0] rid_stride_q;
   reg [IDX_W-1:0] rid_idx_q;
-  reg [15:0] rid_sum_q;
+  reg [CM_RID_W-1:0] rid_sum_q;
 
   wire rid_change = (pf_rid_q != rid_pf_q) || (first_vf_offset_q != rid_offset_q)
       || (vf_stride_q != rid_stride_q);
@@ -74,7 +81,7 @@ module cm_ctl_rid (
   end
 
   // TABLE
-  reg [15:0] rid_vf_q[1:NVF];
+  reg [CM_RID_W-1:0] rid_vf_q[1:NVF];
 
   genvar f;
   generate
@@ -87,10 +94,10 @@ module cm_ctl_rid (
         end
       end
 
-      assign ctl_rid[16*f+:16] = rid_vf_q[f];
+      assign ctl_rid[CM_RID_W*f+:CM_RID_W] = rid_vf_q[f];
     end
   endgenerate
 
-  assign ctl_rid[15:0] = rid_pf_q;
+  assign ctl_rid[CM_RID_W-1:0] = rid_pf_q;
 
 endmodule

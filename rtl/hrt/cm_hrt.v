@@ -1,69 +1,71 @@
 // Held-read tracker: answers entropy-window reads from the pools, holding them while pools are empty.
+`include "cm_widths.vh"
+
 module cm_hrt (
     input wire clk,
     input wire rst_n,
 
     // RX decode
-    input  wire        rxd_hrt_valid,
-    output wire        hrt_rxd_ready,
-    input  wire [ 5:0] rxd_hrt_func,
-    input  wire [15:0] rxd_hrt_rid,
-    input  wire [ 9:0] rxd_hrt_tag,
-    input  wire [ 2:0] rxd_hrt_tc,
-    input  wire [ 2:0] rxd_hrt_attr,
-    input  wire [ 4:0] rxd_hrt_len,
-    input  wire [ 6:0] rxd_hrt_la,
-    input  wire [11:0] rxd_hrt_bc,
-    input  wire [11:0] rxd_hrt_arrival,
-    input  wire [11:0] rxd_time,
+    input  wire                    rxd_hrt_valid,
+    output wire                    hrt_rxd_ready,
+    input  wire [  `CM_FUNC_W-1:0] rxd_hrt_func,
+    input  wire [   `CM_RID_W-1:0] rxd_hrt_rid,
+    input  wire [   `CM_TAG_W-1:0] rxd_hrt_tag,
+    input  wire [    `CM_TC_W-1:0] rxd_hrt_tc,
+    input  wire [  `CM_ATTR_W-1:0] rxd_hrt_attr,
+    input  wire [`CM_RD_LEN_W-1:0] rxd_hrt_len,
+    input  wire [    `CM_LA_W-1:0] rxd_hrt_la,
+    input  wire [    `CM_BC_W-1:0] rxd_hrt_bc,
+    input  wire [  `CM_TIME_W-1:0] rxd_hrt_arrival,
+    input  wire [  `CM_TIME_W-1:0] rxd_time,
 
     // pool manager
-    output wire         hrt_pool_req_valid,
-    input  wire         pool_hrt_req_ready,
-    output wire [  5:0] hrt_pool_req_func,
-    output wire [  3:0] hrt_pool_req_words,
-    input  wire         pool_hrt_gnt_valid,
-    input  wire [  3:0] pool_hrt_gnt_words,
-    input  wire         pool_hrt_gnt_blocked,
-    input  wire         pool_hrt_word_valid,
-    input  wire [ 31:0] pool_hrt_word_data,
-    input  wire         pool_hrt_word_bad,
-    input  wire [ 32:0] pool_hrt_nonempty,
-    input  wire [329:0] pool_hrt_level,
-    output wire [ 32:0] hrt_pool_wait,
-    output wire [ 32:0] hrt_pool_claim,
-    output reg          hrt_pool_act_valid,
-    output reg  [  5:0] hrt_pool_act_func,
+    output wire                             hrt_pool_req_valid,
+    input  wire                             pool_hrt_req_ready,
+    output wire [           `CM_FUNC_W-1:0] hrt_pool_req_func,
+    output wire [                      3:0] hrt_pool_req_words,
+    input  wire                             pool_hrt_gnt_valid,
+    input  wire [                      3:0] pool_hrt_gnt_words,
+    input  wire                             pool_hrt_gnt_blocked,
+    input  wire                             pool_hrt_word_valid,
+    input  wire [                     31:0] pool_hrt_word_data,
+    input  wire                             pool_hrt_word_bad,
+    input  wire [            `CM_NFUNC-1:0] pool_hrt_nonempty,
+    input  wire [`CM_NFUNC*`CM_LEVEL_W-1:0] pool_hrt_level,
+    output wire [            `CM_NFUNC-1:0] hrt_pool_wait,
+    output wire [            `CM_NFUNC-1:0] hrt_pool_claim,
+    output reg                              hrt_pool_act_valid,
+    output reg  [           `CM_FUNC_W-1:0] hrt_pool_act_func,
 
     // TX arbiter
-    output wire         hrt_txa_valid,
-    input  wire         txa_hrt_ready,
-    output wire         hrt_txa_sop,
-    output wire         hrt_txa_eop,
-    output wire [127:0] hrt_txa_data,
-    output wire         hrt_txa_exp_valid,
-    input  wire         txa_hrt_exp_ready,
-    output wire         hrt_txa_exp_sop,
-    output wire         hrt_txa_exp_eop,
-    output wire [127:0] hrt_txa_exp_data,
+    output wire                  hrt_txa_valid,
+    input  wire                  txa_hrt_ready,
+    output wire                  hrt_txa_sop,
+    output wire                  hrt_txa_eop,
+    output wire [`CM_BEAT_W-1:0] hrt_txa_data,
+    output wire                  hrt_txa_exp_valid,
+    input  wire                  txa_hrt_exp_ready,
+    output wire                  hrt_txa_exp_sop,
+    output wire                  hrt_txa_exp_eop,
+    output wire [`CM_BEAT_W-1:0] hrt_txa_exp_data,
 
     // health
-    input wire [7:0] sfe_src_state,
-    input wire       cnd_kat_ok,
+    input wire [`CM_NSRC*`CM_SRC_ST_W-1:0] sfe_src_state,
+    input wire                             cnd_kat_ok,
 
     // function control
-    input  wire [32:0] ctl_flr_busy,
-    output reg  [32:0] hrt_flr_done,
+    input  wire [`CM_NFUNC-1:0] ctl_flr_busy,
+    output reg  [`CM_NFUNC-1:0] hrt_flr_done,
 
     // register bus
-    input  wire        rb_valid,
-    input  wire        rb_write,
-    input  wire [ 5:0] rb_func,
-    input  wire [15:0] rb_addr,
-    input  wire [31:0] rb_wdata,
-    input  wire [ 3:0] rb_be,
-    output wire        hrt_rb_hit,
-    output wire [31:0] hrt_rb_rdata
+    input  wire                  rb_valid,
+    input  wire                  rb_write,
+    input  wire [`CM_FUNC_W-1:0] rb_func,
+    input  wire [          15:0] rb_addr,
+    input  wire [          31:0] rb_wdata,
+    input  wire [           3:0] rb_be,
+    output wire                  hrt_rb_hit,
+    output wire [          31:0] hrt_rb_rdata
 );
 
   // The shared include files hold more fields than one module uses.
@@ -76,9 +78,16 @@ module cm_hrt (
 
   localparam NF = CM_NFUNC;
   localparam LW = CM_HRT_LIMIT_W;
-  localparam META_W = 56;  // rid, tag, tc, attr, la, bc, len
+  localparam META_W = CM_RR_W;
   localparam ARR_W = CM_FUNC_W + CM_TIME_W + META_W;
-  localparam JOB_W = CM_FUNC_W + META_W + 4;
+
+  // Job record: {func, read record, flags}
+  localparam JOB_RESET = 0;
+  localparam JOB_EXPIRED = 1;
+  localparam JOB_BUSY = 2;
+  localparam JOB_WANT = 3;
+  localparam JOB_META_LO = 4;
+  localparam JOB_W = CM_FUNC_W + META_W + JOB_META_LO;
   localparam INSIDE_W = 6;
   localparam CLAIM_W = CM_LEVEL_W;
 
@@ -137,7 +146,7 @@ module cm_hrt (
   wire [CM_FUNC_W-1:0] arr_func = arr[ARR_W-1-:CM_FUNC_W];
   wire [CM_TIME_W-1:0] arr_arrival = arr[META_W+:CM_TIME_W];
   wire [META_W-1:0] arr_meta = arr[META_W-1:0];
-  wire [CM_RD_LEN_W-1:0] arr_len = arr_meta[CM_RD_LEN_W-1:0];
+  wire [CM_RD_LEN_W-1:0] arr_len = arr_meta[CM_RR_LEN_LO+:CM_RD_LEN_W];
 
   // PER-FUNCTION STATE
   reg [LW-1:0] held_q[0:NF-1];  // entries waiting
@@ -179,20 +188,20 @@ module cm_hrt (
   endgenerate
 
   // ENTRIES
-  wire              free_any;
-  wire              pick_ready;
-  wire              pick_valid;
-  wire [       5:0] pick_func;
-  wire [META_W-1:0] pick_meta;
-  wire              pick_expired;
-  wire              pick_reset;
-  wire              pick_want;
-  wire              alloc_valid;
-  wire              lane_ready;
-  wire              lane_valid;
-  wire [       5:0] lane_func;
-  wire [META_W-1:0] lane_meta;
-  wire              lane_reset;
+  wire                 free_any;
+  wire                 pick_ready;
+  wire                 pick_valid;
+  wire [CM_FUNC_W-1:0] pick_func;
+  wire [   META_W-1:0] pick_meta;
+  wire                 pick_expired;
+  wire                 pick_reset;
+  wire                 pick_want;
+  wire                 alloc_valid;
+  wire                 lane_ready;
+  wire                 lane_valid;
+  wire [CM_FUNC_W-1:0] lane_func;
+  wire [   META_W-1:0] lane_meta;
+  wire                 lane_reset;
 
   cm_hrt_entries #(
       .META_W(META_W)
@@ -223,10 +232,10 @@ module cm_hrt (
   );
 
   // EXPIRED-READ LANE
-  wire       lane_full;
-  wire       lane_fire = lane_valid & lane_ready;
-  wire       exp_done_valid;
-  wire [5:0] exp_done_func;
+  wire                 lane_full;
+  wire                 lane_fire = lane_valid & lane_ready;
+  wire                 exp_done_valid;
+  wire [CM_FUNC_W-1:0] exp_done_func;
 
   assign lane_ready = ~lane_full;
 
@@ -284,7 +293,7 @@ module cm_hrt (
       {arr_func, arr_meta, arr_want, arr_busy, 1'b0, arr_reset};
   wire [CM_FUNC_W-1:0] job_push_func = pick_fire ? pick_func : arr_func;
   // A read of 16 DW asks for 15 words, which the 4-bit difference gives
-  wire [3:0] job_push_words = (pick_fire ? pick_meta[3:0] : arr_len[3:0]) - 1'b1;
+  wire [3:0] job_push_words = (pick_fire ? pick_meta[CM_RR_LEN_LO+:4] : arr_len[3:0]) - 1'b1;
   wire job_push_want = pick_fire ? pick_want : arr_want;
 
   cm_fifo #(
@@ -304,14 +313,14 @@ module cm_hrt (
   );
 
   wire [CM_FUNC_W-1:0] job_func = job[JOB_W-1-:CM_FUNC_W];
-  wire [   META_W-1:0] job_meta = job[4+:META_W];
+  wire [   META_W-1:0] job_meta = job[JOB_META_LO+:META_W];
 
   // COMPLETIONS
   wire                 grant_pop_valid;
-  wire [          5:0] grant_pop_func;
+  wire [CM_FUNC_W-1:0] grant_pop_func;
   wire [          3:0] grant_pop_words;
   wire                 done_valid;
-  wire [          5:0] done_func;
+  wire [CM_FUNC_W-1:0] done_func;
   wire                 done_busy;
   wire                 done_expired;
 
@@ -321,17 +330,17 @@ module cm_hrt (
       .job_valid           (~job_empty),
       .job_ready           (job_pop),
       .job_func            (job_func),
-      .job_rid             (job_meta[55:40]),
-      .job_tag             (job_meta[39:30]),
-      .job_tc              (job_meta[29:27]),
-      .job_attr            (job_meta[26:24]),
-      .job_la              (job_meta[23:17]),
-      .job_bc              (job_meta[16:5]),
-      .job_len             (job_meta[4:0]),
-      .job_want            (job[3]),
-      .job_busy            (job[2]),
-      .job_expired         (job[1]),
-      .job_reset           (job[0]),
+      .job_rid             (job_meta[CM_RR_RID_LO+:CM_RID_W]),
+      .job_tag             (job_meta[CM_RR_TAG_LO+:CM_TAG_W]),
+      .job_tc              (job_meta[CM_RR_TC_LO+:CM_TC_W]),
+      .job_attr            (job_meta[CM_RR_ATTR_LO+:CM_ATTR_W]),
+      .job_la              (job_meta[CM_RR_LA_LO+:CM_LA_W]),
+      .job_bc              (job_meta[CM_RR_BC_LO+:CM_BC_W]),
+      .job_len             (job_meta[CM_RR_LEN_LO+:CM_RD_LEN_W]),
+      .job_want            (job[JOB_WANT]),
+      .job_busy            (job[JOB_BUSY]),
+      .job_expired         (job[JOB_EXPIRED]),
+      .job_reset           (job[JOB_RESET]),
       .hrt_pool_req_valid  (hrt_pool_req_valid),
       .pool_hrt_req_ready  (pool_hrt_req_ready),
       .hrt_pool_req_func   (hrt_pool_req_func),
@@ -359,25 +368,25 @@ module cm_hrt (
   );
 
   // COUNTS
-  wire [NF-1:0] one = {{(NF - 1) {1'b0}}, 1'b1};
-  wire [NF-1:0] alloc_dec = alloc_valid ? one << arr_func : {NF{1'b0}};
-  wire [NF-1:0] pick_dec = pick_fire ? one << pick_func : {NF{1'b0}};
-  wire [NF-1:0] rxd_dec = rxd_fire ? one << rxd_hrt_func : {NF{1'b0}};
-  wire [NF-1:0] lane_dec = lane_fire ? one << lane_func : {NF{1'b0}};
-  wire [NF-1:0] done_dec = done_valid ? one << done_func : {NF{1'b0}};
-  wire [NF-1:0] exp_done_dec = exp_done_valid ? one << exp_done_func : {NF{1'b0}};
-  wire [NF-1:0] want_dec = (job_push && job_push_want) ? one << job_push_func : {NF{1'b0}};
+  wire [       NF-1:0] one = {{(NF - 1) {1'b0}}, 1'b1};
+  wire [       NF-1:0] alloc_dec = alloc_valid ? one << arr_func : {NF{1'b0}};
+  wire [       NF-1:0] pick_dec = pick_fire ? one << pick_func : {NF{1'b0}};
+  wire [       NF-1:0] rxd_dec = rxd_fire ? one << rxd_hrt_func : {NF{1'b0}};
+  wire [       NF-1:0] lane_dec = lane_fire ? one << lane_func : {NF{1'b0}};
+  wire [       NF-1:0] done_dec = done_valid ? one << done_func : {NF{1'b0}};
+  wire [       NF-1:0] exp_done_dec = exp_done_valid ? one << exp_done_func : {NF{1'b0}};
+  wire [       NF-1:0] want_dec = (job_push && job_push_want) ? one << job_push_func : {NF{1'b0}};
 
   // A claim is added one cycle late, to keep the pick out of the counter's
   // adder, and avail covers that cycle through want_q. It is released two
   // cycles after its grant is taken.
-  reg           release1_q;
-  reg  [   5:0] release1_func_q;
-  reg  [   3:0] release1_words_q;
-  reg           release2_q;
-  reg  [   5:0] release2_func_q;
-  reg  [   3:0] release2_words_q;
-  wire [NF-1:0] release_dec = release2_q ? one << release2_func_q : {NF{1'b0}};
+  reg                  release1_q;
+  reg  [CM_FUNC_W-1:0] release1_func_q;
+  reg  [          3:0] release1_words_q;
+  reg                  release2_q;
+  reg  [CM_FUNC_W-1:0] release2_func_q;
+  reg  [          3:0] release2_words_q;
+  wire [       NF-1:0] release_dec = release2_q ? one << release2_func_q : {NF{1'b0}};
 
   // The allocation, pick and lane decisions all come late in the cycle, so
   // every count they can lead to is formed from held_q alone and they only
@@ -451,13 +460,13 @@ module cm_hrt (
   // Both lanes can finish a completion in the same cycle. The main lane's
   // event goes first and the expired lane's waits one cycle; each lane
   // finishes at most every other cycle, so the waiting one is never overrun.
-  reg       lane_event_q;
-  reg [5:0] lane_func_q;
+  reg                 lane_event_q;
+  reg [CM_FUNC_W-1:0] lane_func_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_event_q <= 1'b0;
-      lane_func_q  <= 6'd0;
+      lane_func_q  <= {CM_FUNC_W{1'b0}};
     end else begin
       lane_event_q <= exp_done_valid && done_valid;
       if (exp_done_valid) begin
@@ -466,11 +475,11 @@ module cm_hrt (
     end
   end
 
-  wire       issue_lane = lane_event_q || (exp_done_valid && !done_valid);
-  wire       event_valid = done_valid || issue_lane;
-  wire [5:0] event_func = done_valid ? done_func : lane_event_q ? lane_func_q : exp_done_func;
-  wire       event_busy = done_valid && done_busy;
-  wire       event_expired = done_valid ? done_expired : 1'b1;
+  wire issue_lane = lane_event_q || (exp_done_valid && !done_valid);
+  wire event_valid = done_valid || issue_lane;
+  wire [CM_FUNC_W-1:0] event_func = done_valid ? done_func : lane_event_q ? lane_func_q : exp_done_func;
+  wire event_busy = done_valid && done_busy;
+  wire event_expired = done_valid ? done_expired : 1'b1;
 
   // REGISTERS
   cm_hrt_regs u_regs (

@@ -1,55 +1,57 @@
 // Held-read completions: pool requests, word collection and the TX packet stream.
+`include "cm_widths.vh"
+
 module cm_hrt_cpl (
     input wire clk,
     input wire rst_n,
 
     // completion jobs
-    input  wire        job_valid,
-    output wire        job_ready,
-    input  wire [ 5:0] job_func,
-    input  wire [15:0] job_rid,
-    input  wire [ 9:0] job_tag,
-    input  wire [ 2:0] job_tc,
-    input  wire [ 2:0] job_attr,
-    input  wire [ 6:0] job_la,
-    input  wire [11:0] job_bc,
-    input  wire [ 4:0] job_len,
-    input  wire        job_want,     // take words from the pool
-    input  wire        job_busy,
-    input  wire        job_expired,
-    input  wire        job_reset,
+    input  wire                    job_valid,
+    output wire                    job_ready,
+    input  wire [  `CM_FUNC_W-1:0] job_func,
+    input  wire [   `CM_RID_W-1:0] job_rid,
+    input  wire [   `CM_TAG_W-1:0] job_tag,
+    input  wire [    `CM_TC_W-1:0] job_tc,
+    input  wire [  `CM_ATTR_W-1:0] job_attr,
+    input  wire [    `CM_LA_W-1:0] job_la,
+    input  wire [    `CM_BC_W-1:0] job_bc,
+    input  wire [`CM_RD_LEN_W-1:0] job_len,
+    input  wire                    job_want,     // take words from the pool
+    input  wire                    job_busy,
+    input  wire                    job_expired,
+    input  wire                    job_reset,
 
     // pool manager
-    output wire        hrt_pool_req_valid,
-    input  wire        pool_hrt_req_ready,
-    output wire [ 5:0] hrt_pool_req_func,
-    output wire [ 3:0] hrt_pool_req_words,
-    input  wire        pool_hrt_gnt_valid,
-    input  wire [ 3:0] pool_hrt_gnt_words,
-    input  wire        pool_hrt_gnt_blocked,
-    input  wire        pool_hrt_word_valid,
-    input  wire [31:0] pool_hrt_word_data,
-    input  wire        pool_hrt_word_bad,
+    output wire                  hrt_pool_req_valid,
+    input  wire                  pool_hrt_req_ready,
+    output wire [`CM_FUNC_W-1:0] hrt_pool_req_func,
+    output wire [           3:0] hrt_pool_req_words,
+    input  wire                  pool_hrt_gnt_valid,
+    input  wire [           3:0] pool_hrt_gnt_words,
+    input  wire                  pool_hrt_gnt_blocked,
+    input  wire                  pool_hrt_word_valid,
+    input  wire [          31:0] pool_hrt_word_data,
+    input  wire                  pool_hrt_word_bad,
 
     // health
-    input wire [7:0] sfe_src_state,
-    input wire       cnd_kat_ok,
+    input wire [`CM_NSRC*`CM_SRC_ST_W-1:0] sfe_src_state,
+    input wire                             cnd_kat_ok,
 
     // grant taken and completion sent
-    output wire       grant_pop_valid,
-    output wire [5:0] grant_pop_func,
-    output wire [3:0] grant_pop_words,  // words the request asked for
-    output wire       done_valid,
-    output wire [5:0] done_func,
-    output wire       done_busy,
-    output wire       done_expired,
+    output wire                  grant_pop_valid,
+    output wire [`CM_FUNC_W-1:0] grant_pop_func,
+    output wire [           3:0] grant_pop_words,  // words the request asked for
+    output wire                  done_valid,
+    output wire [`CM_FUNC_W-1:0] done_func,
+    output wire                  done_busy,
+    output wire                  done_expired,
 
     // TX arbiter
-    output wire         hrt_txa_valid,
-    input  wire         txa_hrt_ready,
-    output wire         hrt_txa_sop,
-    output wire         hrt_txa_eop,
-    output wire [127:0] hrt_txa_data
+    output wire                  hrt_txa_valid,
+    input  wire                  txa_hrt_ready,
+    output wire                  hrt_txa_sop,
+    output wire                  hrt_txa_eop,
+    output wire [`CM_BEAT_W-1:0] hrt_txa_data
 );
 
   // The shared include files hold more fields than one module uses.
@@ -71,8 +73,10 @@ module cm_hrt_cpl (
   localparam CREDIT_W = WFIFO_AW + 1;
 
   // Job and record layouts
-  localparam JOB_W = 66;
-  localparam REC_W = 62 + CM_DW_W + WORDS * CM_WORD_W;
+  localparam JOB_FLAGS_W = 4;  // want, busy, expired, reset
+  localparam JOB_W = CM_FUNC_W + CM_RR_W + JOB_FLAGS_W;
+  localparam DATA_W = CM_DW_W + WORDS * CM_WORD_W;
+  localparam REC_W = CM_FUNC_W + CM_RR_W + DATA_W;
 
   // IN-FLIGHT JOBS
   wire [JOB_W-1:0] job_data = {
@@ -124,27 +128,27 @@ module cm_hrt_cpl (
       .count    ()
   );
 
-  wire [      5:0] head_func = head[65:60];
-  wire [     15:0] head_rid = head[59:44];
-  wire [      9:0] head_tag = head[43:34];
-  wire [      2:0] head_tc = head[33:31];
-  wire [      2:0] head_attr = head[30:28];
-  wire [      6:0] head_la = head[27:21];
-  wire [     11:0] head_bc = head[20:9];
-  wire [      4:0] head_len = head[8:4];
-  wire             head_want = head[3];
-  wire             head_busy = head[2];
-  wire             head_expired = head[1];
-  wire             head_reset = head[0];
-  wire [CNT_W-1:0] head_words = head_len[CNT_W-1:0] - 1'b1;
+  wire [  CM_FUNC_W-1:0] head_func = head[JOB_W-1-:CM_FUNC_W];
+  wire [   CM_RID_W-1:0] head_rid = head[JOB_FLAGS_W+CM_RR_RID_LO+:CM_RID_W];
+  wire [   CM_TAG_W-1:0] head_tag = head[JOB_FLAGS_W+CM_RR_TAG_LO+:CM_TAG_W];
+  wire [    CM_TC_W-1:0] head_tc = head[JOB_FLAGS_W+CM_RR_TC_LO+:CM_TC_W];
+  wire [  CM_ATTR_W-1:0] head_attr = head[JOB_FLAGS_W+CM_RR_ATTR_LO+:CM_ATTR_W];
+  wire [    CM_LA_W-1:0] head_la = head[JOB_FLAGS_W+CM_RR_LA_LO+:CM_LA_W];
+  wire [    CM_BC_W-1:0] head_bc = head[JOB_FLAGS_W+CM_RR_BC_LO+:CM_BC_W];
+  wire [CM_RD_LEN_W-1:0] head_len = head[JOB_FLAGS_W+CM_RR_LEN_LO+:CM_RD_LEN_W];
+  wire                   head_want = head[3];
+  wire                   head_busy = head[2];
+  wire                   head_expired = head[1];
+  wire                   head_reset = head[0];
+  wire [      CNT_W-1:0] head_words = head_len[CNT_W-1:0] - 1'b1;
 
   // GRANTS AND WORDS
   // The pool has no backpressure. Grants never outnumber the in-flight jobs,
   // and word slots are promised at the request, so neither FIFO can overflow.
-  wire             gnt_empty;
-  wire [CNT_W-1:0] gnt_words;
-  wire             gnt_blocked;
-  wire             gnt_pop;
+  wire                   gnt_empty;
+  wire [      CNT_W-1:0] gnt_words;
+  wire                   gnt_blocked;
+  wire                   gnt_pop;
 
   cm_fifo #(
       .WIDTH(CNT_W + 1),
@@ -306,23 +310,21 @@ module cm_hrt_cpl (
       .count    ()
   );
 
-  localparam DATA_W = CM_DW_W + WORDS * CM_WORD_W;
-
-  wire [5:0] rec_func = rec[REC_W-1-:6];
-  wire [15:0] rec_rid = rec[REC_W-7-:16];
-  wire [9:0] rec_tag = rec[REC_W-23-:10];
-  wire [2:0] rec_tc = rec[REC_W-33-:3];
-  wire [2:0] rec_attr = rec[REC_W-36-:3];
-  wire [6:0] rec_la = rec[REC_W-39-:7];
-  wire [11:0] rec_bc = rec[REC_W-46-:12];
-  wire [4:0] rec_len = rec[REC_W-58-:5];
+  wire [CM_FUNC_W-1:0] rec_func = rec[REC_W-1-:CM_FUNC_W];
+  wire [CM_RID_W-1:0] rec_rid = rec[DATA_W+CM_RR_RID_LO+:CM_RID_W];
+  wire [CM_TAG_W-1:0] rec_tag = rec[DATA_W+CM_RR_TAG_LO+:CM_TAG_W];
+  wire [CM_TC_W-1:0] rec_tc = rec[DATA_W+CM_RR_TC_LO+:CM_TC_W];
+  wire [CM_ATTR_W-1:0] rec_attr = rec[DATA_W+CM_RR_ATTR_LO+:CM_ATTR_W];
+  wire [CM_LA_W-1:0] rec_la = rec[DATA_W+CM_RR_LA_LO+:CM_LA_W];
+  wire [CM_BC_W-1:0] rec_bc = rec[DATA_W+CM_RR_BC_LO+:CM_BC_W];
+  wire [CM_RD_LEN_W-1:0] rec_len = rec[DATA_W+CM_RR_LEN_LO+:CM_RD_LEN_W];
   wire [DATA_W-1:0] rec_payload = rec[DATA_W-1:0];  // header in DW 0
   wire rec_busy = rec_payload[CM_EH_BUSY];
   wire rec_expired = rec_payload[CM_EH_EXPIRED];
 
   // DESCRIPTOR
   wire [CM_BEAT_W-1:0] desc = cm_cpl_desc(
-      rec_func, rec_rid, rec_tag, rec_tc, rec_attr, rec_la, rec_bc, rec_len, rec_expired
+      rec_func, rec_rid, rec_tag, rec_tc, rec_attr, CM_CPL_SC, rec_la, rec_bc, rec_len, rec_expired
   );
 
   // OUTPUT BEATS
@@ -337,7 +339,7 @@ module cm_hrt_cpl (
   reg out_sop_q;
   reg out_eop_q;
   reg [CM_BEAT_W-1:0] out_data_q;
-  reg [5:0] out_func_q;
+  reg [CM_FUNC_W-1:0] out_func_q;
   reg out_busy_q;
   reg out_expired_q;
 

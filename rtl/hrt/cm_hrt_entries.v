@@ -1,37 +1,39 @@
 // Held-read entries with per-function arrival order, deadlines and the completion pick.
+`include "cm_widths.vh"
+
 module cm_hrt_entries #(
-    parameter META_W = 56
+    parameter META_W = `CM_RR_W
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire [11:0] rxd_time,
-    input wire [32:0] flr_q,  // function in FLR, registered
-    input wire [32:0] wake_ok,  // pool holds unclaimed words, function not in FLR
-    input wire [32:0] empty_q,  // pool empty, registered
+    input wire [`CM_TIME_W-1:0] rxd_time,
+    input wire [`CM_NFUNC-1:0] flr_q,  // function in FLR, registered
+    input wire [`CM_NFUNC-1:0] wake_ok,  // pool holds unclaimed words, function not in FLR
+    input wire [`CM_NFUNC-1:0] empty_q,  // pool empty, registered
 
     // allocation
-    input  wire              alloc_valid,
-    input  wire [       5:0] alloc_func,
-    input  wire [      11:0] alloc_arrival,
-    input  wire [META_W-1:0] alloc_meta,
-    output wire              free_any,
+    input  wire                  alloc_valid,
+    input  wire [`CM_FUNC_W-1:0] alloc_func,
+    input  wire [`CM_TIME_W-1:0] alloc_arrival,
+    input  wire [    META_W-1:0] alloc_meta,
+    output wire                  free_any,
 
     // pick
-    input  wire              pick_ready,
-    output wire              pick_valid,
-    output wire [       5:0] pick_func,
-    output wire [META_W-1:0] pick_meta,
-    output wire              pick_expired,
-    output wire              pick_reset,
-    output wire              pick_want,     // pool not empty and function not in FLR
+    input  wire                  pick_ready,
+    output wire                  pick_valid,
+    output wire [`CM_FUNC_W-1:0] pick_func,
+    output wire [    META_W-1:0] pick_meta,
+    output wire                  pick_expired,
+    output wire                  pick_reset,
+    output wire                  pick_want,     // pool not empty and function not in FLR
 
     // expired-read lane pick
-    input  wire              lane_ready,
-    output wire              lane_valid,
-    output wire [       5:0] lane_func,
-    output wire [META_W-1:0] lane_meta,
-    output wire              lane_reset
+    input  wire                  lane_ready,
+    output wire                  lane_valid,
+    output wire [`CM_FUNC_W-1:0] lane_func,
+    output wire [    META_W-1:0] lane_meta,
+    output wire                  lane_reset
 );
 
   // The shared include files hold more fields than one module uses.

@@ -1,29 +1,31 @@
 // Expired-read lane: completions of reads that expired on an empty pool, straight to the TX arbiter.
+`include "cm_widths.vh"
+
 module cm_hrt_exp (
     input wire clk,
     input wire rst_n,
 
     // PICKED ENTRIES
-    input  wire        push,
-    input  wire [ 5:0] push_func,
-    input  wire [55:0] push_meta,   // rid, tag, tc, attr, la, bc, len
-    input  wire        push_reset,
-    output wire        full,
+    input  wire                  push,
+    input  wire [`CM_FUNC_W-1:0] push_func,
+    input  wire [  `CM_RR_W-1:0] push_meta,
+    input  wire                  push_reset,
+    output wire                  full,
 
     // HEALTH
-    input wire [7:0] sfe_src_state,
-    input wire       cnd_kat_ok,
+    input wire [`CM_NSRC*`CM_SRC_ST_W-1:0] sfe_src_state,
+    input wire                             cnd_kat_ok,
 
     // TX ARBITER
-    output wire         hrt_txa_exp_valid,
-    input  wire         txa_hrt_exp_ready,
-    output wire         hrt_txa_exp_sop,
-    output wire         hrt_txa_exp_eop,
-    output wire [127:0] hrt_txa_exp_data,
+    output wire                  hrt_txa_exp_valid,
+    input  wire                  txa_hrt_exp_ready,
+    output wire                  hrt_txa_exp_sop,
+    output wire                  hrt_txa_exp_eop,
+    output wire [`CM_BEAT_W-1:0] hrt_txa_exp_data,
 
     // COMPLETION SENT
-    output wire       done_valid,
-    output wire [5:0] done_func
+    output wire                  done_valid,
+    output wire [`CM_FUNC_W-1:0] done_func
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -33,8 +35,7 @@ module cm_hrt_exp (
   /* verilator lint_on UNUSEDPARAM */
   `include "cm_cpl.vh"
 
-  localparam META_W = 56;
-  localparam ENTRY_W = CM_FUNC_W + META_W + 1;
+  localparam ENTRY_W = CM_FUNC_W + CM_RR_W + 1;  // {func, read record, reset}
 
   // PICK STAGE
   wire               lane_empty;
@@ -61,18 +62,18 @@ module cm_hrt_exp (
   /* verilator lint_on PINCONNECTEMPTY */
 
   wire [CM_FUNC_W-1:0] head_func = lane_head[ENTRY_W-1-:CM_FUNC_W];
-  wire [15:0] head_rid = lane_head[56:41];
-  wire [9:0] head_tag = lane_head[40:31];
-  wire [2:0] head_tc = lane_head[30:28];
-  wire [2:0] head_attr = lane_head[27:25];
-  wire [6:0] head_la = lane_head[24:18];
-  wire [11:0] head_bc = lane_head[17:6];
-  wire [4:0] head_len = lane_head[5:1];
+  wire [CM_RID_W-1:0] head_rid = lane_head[1+CM_RR_RID_LO+:CM_RID_W];
+  wire [CM_TAG_W-1:0] head_tag = lane_head[1+CM_RR_TAG_LO+:CM_TAG_W];
+  wire [CM_TC_W-1:0] head_tc = lane_head[1+CM_RR_TC_LO+:CM_TC_W];
+  wire [CM_ATTR_W-1:0] head_attr = lane_head[1+CM_RR_ATTR_LO+:CM_ATTR_W];
+  wire [CM_LA_W-1:0] head_la = lane_head[1+CM_RR_LA_LO+:CM_LA_W];
+  wire [CM_BC_W-1:0] head_bc = lane_head[1+CM_RR_BC_LO+:CM_BC_W];
+  wire [CM_RD_LEN_W-1:0] head_len = lane_head[1+CM_RR_LEN_LO+:CM_RD_LEN_W];
   wire head_reset = lane_head[0];
 
   // DESCRIPTOR AND PAYLOAD HEADER
   wire [CM_BEAT_W-1:0] desc = cm_cpl_desc(
-      head_func, head_rid, head_tag, head_tc, head_attr, head_la, head_bc, head_len, 1'b1
+      head_func, head_rid, head_tag, head_tc, head_attr, CM_CPL_SC, head_la, head_bc, head_len, 1'b1
   );
   wire [CM_DW_W-1:0] payload_hdr = cm_cpl_payload_hdr(
       8'd0, sfe_src_state, 1'b0, 1'b1, head_reset, cnd_kat_ok

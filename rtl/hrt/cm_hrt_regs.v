@@ -1,30 +1,32 @@
 // Held-read tracker registers: per-function read counters, limits and totals.
+`include "cm_widths.vh"
+
 module cm_hrt_regs (
     input wire clk,
     input wire rst_n,
 
-    input  wire        rb_valid,
-    input  wire        rb_write,
-    input  wire [ 5:0] rb_func,
-    input  wire [15:0] rb_addr,
+    input  wire                  rb_valid,
+    input  wire                  rb_write,
+    input  wire [`CM_FUNC_W-1:0] rb_func,
+    input  wire [          15:0] rb_addr,
     // Only HRT_CFG bits 3:0 are writable.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [31:0] rb_wdata,
-    input  wire [ 3:0] rb_be,
+    input  wire [          31:0] rb_wdata,
+    input  wire [           3:0] rb_be,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg         hrt_rb_hit,
-    output reg  [31:0] hrt_rb_rdata,
+    output reg                   hrt_rb_hit,
+    output reg  [          31:0] hrt_rb_rdata,
 
-    input wire [ 32:0] flr_q,
-    input wire [131:0] held_flat, // 4 bits per function
+    input wire [`CM_NFUNC-1:0] flr_q,
+    input wire [`CM_NFUNC*`CM_HRT_LIMIT_W-1:0] held_flat,  // 4 bits per function
 
     // one completion sent
-    input wire       done_valid,
-    input wire [5:0] done_func,
-    input wire       done_busy,
-    input wire       done_expired,
+    input wire                  done_valid,
+    input wire [`CM_FUNC_W-1:0] done_func,
+    input wire                  done_busy,
+    input wire                  done_expired,
 
-    output wire [131:0] limit_flat  // 4 bits per function
+    output wire [`CM_NFUNC*`CM_HRT_LIMIT_W-1:0] limit_flat  // 4 bits per function
 );
 
   // The shared include files hold more fields than one module uses.
@@ -61,16 +63,16 @@ module cm_hrt_regs (
   // completion lanes), so a read of a function still in the increment or the
   // write stage takes the value from that stage instead, the younger first.
   reg ev_valid_q;
-  reg [5:0] ev_func_q;
+  reg [CM_FUNC_W-1:0] ev_func_q;
   reg ev_busy_q;
   reg ev_expired_q;
   reg inc_valid_q;
-  reg [5:0] inc_func_q;
+  reg [CM_FUNC_W-1:0] inc_func_q;
   reg inc_busy_q;
   reg [31:0] reads_sel_q;
   reg [31:0] busy_sel_q;
   reg wr_valid_q;
-  reg [5:0] wr_func_q;
+  reg [CM_FUNC_W-1:0] wr_func_q;
   reg wr_busy_q;
   reg [31:0] reads_next_q;
   reg [31:0] busy_next_q;
@@ -125,7 +127,7 @@ module cm_hrt_regs (
   wire pf = (rb_func == 6'd0);
   wire hit_total_busy = pf & (rb_addr == CM_HRT_BUSY);
   wire hit_total_expired = pf & (rb_addr == CM_HRT_EXPIRED);
-  wire [5:0] cfg_index = rb_addr[7:2] - CM_HRT_CFG[7:2];
+  wire [CM_FUNC_W-1:0] cfg_index = rb_addr[7:2] - CM_HRT_CFG[7:2];
 
   wire hit_cfg = pf & (rb_addr >= CM_HRT_CFG) & (rb_addr < CFG_END);
 
@@ -190,7 +192,7 @@ module cm_hrt_regs (
       rdata = busy_q[rb_func];
     end
     if (hit_held) begin
-      rdata = {28'd0, held_flat[rb_func*4+:4]};
+      rdata = {{(CM_WORD_W - LW) {1'b0}}, held_flat[rb_func*LW+:LW]};
     end
     if (hit_cfg) begin
       rdata = {{(32 - LW) {1'b0}}, limit_q[cfg_index]};

@@ -2,26 +2,27 @@
 
 // DESCRIPTOR BEAT
 function [CM_BEAT_W-1:0] cm_cpl_desc;
-  input [5:0] func;
-  input [15:0] rid;
-  input [9:0] tag;
-  input [2:0] tc;
-  input [2:0] attr;
-  input [6:0] la;
-  input [11:0] bc;
-  input [4:0] len;
+  input [CM_FUNC_W-1:0] func;
+  input [CM_RID_W-1:0] rid;
+  input [CM_TAG_W-1:0] tag;
+  input [CM_TC_W-1:0] tc;
+  input [CM_ATTR_W-1:0] attr;
+  input [CM_CST_W-1:0] status;
+  input [CM_LA_W-1:0] la;
+  input [CM_BC_W-1:0] bc;
+  input [CM_RD_LEN_W-1:0] len;
   input expired;
   begin
     cm_cpl_desc = {CM_BEAT_W{1'b0}};
-    cm_cpl_desc[CM_CD_FUNC_LO+:6] = func;
-    cm_cpl_desc[CM_CD_RID_LO+:16] = rid;
-    cm_cpl_desc[CM_CD_TAG_LO+:10] = tag;
-    cm_cpl_desc[CM_CD_TC_LO+:3] = tc;
-    cm_cpl_desc[CM_CD_ATTR_LO+:3] = attr;
-    cm_cpl_desc[CM_CD_STATUS_LO+:3] = CM_CPL_SC;
-    cm_cpl_desc[CM_CD_LA_LO+:7] = la;
-    cm_cpl_desc[CM_CD_BC_LO+:12] = bc;
-    cm_cpl_desc[CM_CD_LEN_LO+:5] = len;
+    cm_cpl_desc[CM_CD_FUNC_LO+:CM_FUNC_W] = func;
+    cm_cpl_desc[CM_CD_RID_LO+:CM_RID_W] = rid;
+    cm_cpl_desc[CM_CD_TAG_LO+:CM_TAG_W] = tag;
+    cm_cpl_desc[CM_CD_TC_LO+:CM_TC_W] = tc;
+    cm_cpl_desc[CM_CD_ATTR_LO+:CM_ATTR_W] = attr;
+    cm_cpl_desc[CM_CD_STATUS_LO+:CM_CST_W] = status;
+    cm_cpl_desc[CM_CD_LA_LO+:CM_LA_W] = la;
+    cm_cpl_desc[CM_CD_BC_LO+:CM_BC_W] = bc;
+    cm_cpl_desc[CM_CD_LEN_LO+:CM_RD_LEN_W] = len;
     cm_cpl_desc[CM_CD_EXPIRED] = expired;
   end
 endfunction

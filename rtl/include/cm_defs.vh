@@ -18,10 +18,18 @@ localparam CM_SEQ_W = 8;
 localparam CM_DIGEST_W = 256;
 localparam CM_DIGEST_WORDS = 8;
 
+localparam CM_SRC_ST_W = 2;
 localparam CM_SRC_STARTUP = 2'd0;
 localparam CM_SRC_HEALTHY = 2'd1;
 localparam CM_SRC_DEGRADED = 2'd2;
 localparam CM_SRC_FAILED = 2'd3;
+
+// Counters of one source, in SRC_STATS order
+localparam CM_NSTATS = 4;
+localparam CM_STAT_SAMPLES = 0;
+localparam CM_STAT_FAILS = 1;
+localparam CM_STAT_DROPS = 2;
+localparam CM_STAT_QUARS = 3;
 
 // POOLS
 localparam CM_WORD_W = 32;
@@ -34,6 +42,8 @@ localparam CM_BANK_FUNCS = 4;
 localparam CM_BANK_DEPTH = 2048;
 localparam CM_BANK_AW = 11;
 localparam CM_DMA_GRANT_WORDS = 16;
+localparam CM_TAKE_W = 5;  // words of one take, up to 16
+localparam CM_JOB_W = CM_FUNC_W + CM_POOL_AW + CM_TAKE_W;  // {func, start address, words}
 localparam CM_ACTIVE_CYCLES = 512;
 
 localparam CM_WEIGHT_W = 4;
@@ -59,6 +69,24 @@ localparam CM_HRT_DEADLINE = 1536;
 localparam CM_TIME_W = 12;  // arrival stamps, wrap at 4,096 cycles
 localparam CM_RD_MAX_DW = 16;
 localparam CM_RD_LEN_W = 5;
+
+// Read record: the completion fields of one held read, {rid, tag, tc, attr,
+// la, bc, len} with len in the low bits
+localparam CM_TAG_W = 10;
+localparam CM_TC_W = 3;
+localparam CM_ATTR_W = 3;
+localparam CM_LA_W = 7;
+localparam CM_BC_W = 12;
+localparam CM_RR_LEN_LO = 0;
+localparam CM_RR_BC_LO = CM_RR_LEN_LO + CM_RD_LEN_W;
+localparam CM_RR_LA_LO = CM_RR_BC_LO + CM_BC_W;
+localparam CM_RR_ATTR_LO = CM_RR_LA_LO + CM_LA_W;
+localparam CM_RR_TC_LO = CM_RR_ATTR_LO + CM_ATTR_W;
+localparam CM_RR_TAG_LO = CM_RR_TC_LO + CM_TC_W;
+localparam CM_RR_RID_LO = CM_RR_TAG_LO + CM_TAG_W;
+localparam CM_RR_W = CM_RR_RID_LO + CM_RID_W;
+localparam CM_RI_FUNC_LO = CM_RR_W;  // read info: {func, read record}
+localparam CM_RI_W = CM_RI_FUNC_LO + CM_FUNC_W;
 
 // FUNCTION CONTROL
 localparam CM_ERRQ_DEPTH = 4;

@@ -8,6 +8,30 @@
 localparam CM_BEAT_W = 128;
 localparam CM_DW_W = 32;
 
+// FIELD WIDTHS
+localparam CM_LEN_W = 10;  // Length, in DW
+localparam CM_AT_W = 2;
+localparam CM_BE_W = 4;
+localparam CM_CST_W = 3;
+localparam CM_ADDR_W = 64;
+
+// FLOW CONTROL
+localparam CM_CRED_HDR_W = 8;
+localparam CM_CRED_DATA_W = 12;
+localparam CM_NEED_W = 9;  // data credits of one TLP, 4 DW each
+localparam CM_SNAP_W = 8;  // posted TLPs counted by the TX arbiter
+
+// TRANSLATION QUEUE ENTRY
+// An RX beat bound for the translation cache, with its function and framing.
+localparam CM_AQ_FUNC_LO = CM_BEAT_W;
+localparam CM_AQ_EOP = CM_AQ_FUNC_LO + 6;  // after the 6-bit function
+localparam CM_AQ_SOP = CM_AQ_EOP + 1;
+localparam CM_AQ_W = CM_AQ_SOP + 1;
+
+// TX ARBITER
+localparam CM_TXA_PORTS = 5;
+localparam CM_TXA_PORT_W = 3;
+
 // DW0
 localparam CM_H_FMT_HI = 31;
 localparam CM_H_FMT_LO = 29;

@@ -1,38 +1,40 @@
 // MSI-X tables, pending bits and messages of the 33 functions.
+`include "cm_widths.vh"
+
 module cm_msix (
     input wire clk,
     input wire rst_n,
 
     // REGISTER BUS
-    input  wire        rb_valid,
-    input  wire        rb_write,
-    input  wire [31:0] rb_wdata,
-    input  wire [ 3:0] rb_be,
-    input  wire [ 5:0] rb_func,
-    input  wire [15:0] rb_addr,
-    output reg         msix_rb_hit,
-    output reg  [31:0] msix_rb_rdata,
+    input  wire                  rb_valid,
+    input  wire                  rb_write,
+    input  wire [          31:0] rb_wdata,
+    input  wire [           3:0] rb_be,
+    input  wire [`CM_FUNC_W-1:0] rb_func,
+    input  wire [          15:0] rb_addr,
+    output reg                   msix_rb_hit,
+    output reg  [          31:0] msix_rb_rdata,
 
     // SIDEBAND AND FUNCTION CONTROL
-    input  wire [32:0] msix_en,
-    input  wire [32:0] msix_fmask,
-    input  wire [32:0] bus_master_en,
-    input  wire [32:0] ctl_flr_busy,
-    output reg  [32:0] msix_flr_done,
+    input  wire [`CM_NFUNC-1:0] msix_en,
+    input  wire [`CM_NFUNC-1:0] msix_fmask,
+    input  wire [`CM_NFUNC-1:0] bus_master_en,
+    input  wire [`CM_NFUNC-1:0] ctl_flr_busy,
+    output reg  [`CM_NFUNC-1:0] msix_flr_done,
 
     // EVENTS
-    input wire       dma_msix_valid,
-    input wire [5:0] dma_msix_func,
-    input wire       dma_msix_vec,
-    input wire       sfe_health_event,
-    input wire       ctl_msix_err,
+    input wire                  dma_msix_valid,
+    input wire [`CM_FUNC_W-1:0] dma_msix_func,
+    input wire                  dma_msix_vec,
+    input wire                  sfe_health_event,
+    input wire                  ctl_msix_err,
 
     // TX ARBITER, POSTED
-    output wire         msix_txa_valid,
-    input  wire         txa_msix_ready,
-    output wire         msix_txa_sop,
-    output wire         msix_txa_eop,
-    output wire [127:0] msix_txa_data
+    output wire                  msix_txa_valid,
+    input  wire                  txa_msix_ready,
+    output wire                  msix_txa_sop,
+    output wire                  msix_txa_eop,
+    output wire [`CM_BEAT_W-1:0] msix_txa_data
 );
 
   // The shared include files hold more fields than one module uses.
@@ -138,7 +140,7 @@ module cm_msix (
   reg [IW-1:0] out_index_q;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [NV-1:0] out_hot_q;  // out_index_q as one bit, zero while idle
-  reg [127:0] out_beat_q;
+  reg [CM_BEAT_W-1:0] out_beat_q;
   reg [31:0] out_data_q;
 
   // A descriptor not yet taken is withdrawn in the cycle after its vector may
@@ -217,11 +219,11 @@ module cm_msix (
   end
 
   // PICKED ENTRY
-  reg [63:0] pick_addr;
+  reg [CM_ADDR_W-1:0] pick_addr;
   reg [31:0] pick_data;
 
   always @(*) begin
-    pick_addr = 64'd0;
+    pick_addr = {CM_ADDR_W{1'b0}};
     pick_data = 32'd0;
     for (i = 0; i < NV; i = i + 1) begin
       pick_addr = pick_addr | ({64{pick_hot_q[i]}} & {table_addr_hi_q[i], table_addr_lo_q[i]});
@@ -230,17 +232,17 @@ module cm_msix (
   end
 
   // DESCRIPTOR
-  reg [127:0] descriptor;
+  reg [CM_BEAT_W-1:0] descriptor;
 
   always @(*) begin
-    descriptor = 128'd0;
+    descriptor = {CM_BEAT_W{1'b0}};
     descriptor[CM_PD_FUNC_LO+:CM_FUNC_W] = pick_index[IW-1:1];
     descriptor[CM_PD_KIND] = 1'b0;
-    descriptor[CM_PD_AT_LO+:2] = CM_AT_UNTRANSLATED;
-    descriptor[CM_PD_LEN_LO+:10] = 10'd1;
-    descriptor[CM_PD_FBE_LO+:4] = 4'b1111;
-    descriptor[CM_PD_LBE_LO+:4] = 4'b0000;
-    descriptor[CM_PD_ADDR_LO+:64] = pick_addr;
+    descriptor[CM_PD_AT_LO+:CM_AT_W] = CM_AT_UNTRANSLATED;
+    descriptor[CM_PD_LEN_LO+:CM_LEN_W] = 1;
+    descriptor[CM_PD_FBE_LO+:CM_BE_W] = {CM_BE_W{1'b1}};
+    descriptor[CM_PD_LBE_LO+:CM_BE_W] = {CM_BE_W{1'b0}};
+    descriptor[CM_PD_ADDR_LO+:CM_ADDR_W] = pick_addr;
   end
 
   // A message built in this cycle was allowed in it.
@@ -259,7 +261,7 @@ module cm_msix (
       out_payload_q <= 1'b0;
       out_index_q   <= {IW{1'b0}};
       out_hot_q     <= {NV{1'b0}};
-      out_beat_q    <= 128'd0;
+      out_beat_q    <= {CM_BEAT_W{1'b0}};
       out_data_q    <= 32'd0;
     end else if (build) begin
       out_valid_q   <= 1'b1;
@@ -274,19 +276,21 @@ module cm_msix (
       out_hot_q     <= {NV{1'b0}};
     end else if (out_take) begin
       out_payload_q <= 1'b1;
-      out_beat_q    <= {96'd0, out_data_q};
+      out_beat_q    <= {{(CM_BEAT_W - CM_DW_W) {1'b0}}, out_data_q};
     end
   end
 
   // FLR PROGRESS
   // FLR withdraws a descriptor not yet taken, but a message whose descriptor
   // was taken must finish, so the FLR of its function waits for its last beat.
+  wire [CM_FUNC_W-1:0] out_func = out_index_q[IW-1:1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msix_flr_done <= {NF{1'b0}};
     end else begin
       for (i = 0; i < NF; i = i + 1) begin
-        msix_flr_done[i] <= ctl_flr_busy[i] && !(out_valid_q && ({26'd0, out_index_q[IW-1:1]} == i));
+        msix_flr_done[i] <= ctl_flr_busy[i] && !(out_valid_q && (out_func == i[CM_FUNC_W-1:0]));
       end
     end
   end
@@ -306,11 +310,9 @@ module cm_msix (
   reg [31:0] count_base_q;
   reg [NF-1:0] out_func_hot;
 
-  wire [CM_FUNC_W-1:0] out_func = out_index_q[IW-1:1];
-
   always @(*) begin
     for (i = 0; i < NF; i = i + 1) begin
-      out_func_hot[i] = out_hot_q[2*i] | out_hot_q[2*i+1];
+      out_func_hot[i] = |out_hot_q[CM_MSIX_VECS*i+:CM_MSIX_VECS];
     end
   end
 
@@ -353,6 +355,11 @@ module cm_msix (
 
   wire [IW-1:0] rb_index = {rb_func, rb_addr[4]};
   wire [1:0] rb_field = rb_addr[3:2];
+
+  // Entry words by their offset inside the entry
+  localparam [1:0] FIELD_ADDR_LO = CM_MSIX_ADDR_LO[3:2];
+  localparam [1:0] FIELD_ADDR_HI = CM_MSIX_ADDR_HI[3:2];
+  localparam [1:0] FIELD_DATA = CM_MSIX_DATA[3:2];
   wire table_write = rb_valid && rb_write && hit_table;
 
   // BUS READS
@@ -363,9 +370,9 @@ module cm_msix (
   always @(*) begin
     for (i = 0; i < NV; i = i + 1) begin
       case (rb_field)
-        2'd0: vector_word[i] = table_addr_lo_q[i];
-        2'd1: vector_word[i] = table_addr_hi_q[i];
-        2'd2: vector_word[i] = table_data_q[i];
+        FIELD_ADDR_LO: vector_word[i] = table_addr_lo_q[i];
+        FIELD_ADDR_HI: vector_word[i] = table_addr_hi_q[i];
+        FIELD_DATA: vector_word[i] = table_data_q[i];
         default: vector_word[i] = {31'd0, table_mask_q[i]};
       endcase
     end
@@ -373,7 +380,7 @@ module cm_msix (
 
   wire [31:0] read_vector = (rb_index < NV) ? vector_word[rb_index] : 32'd0;
   wire [31:0] read_msgs = func_ok ? msgs_q[rb_func] : 32'd0;
-  wire [ 1:0] read_pba = func_ok ? pending_q[2*rb_func+:2] : 2'd0;
+  wire [CM_MSIX_VECS-1:0] read_pba = func_ok ? pending_q[CM_MSIX_VECS*rb_func+:CM_MSIX_VECS] : {CM_MSIX_VECS{1'b0}};
 
   // TABLE
   always @(posedge clk or negedge rst_n) begin
@@ -391,11 +398,12 @@ module cm_msix (
           table_addr_hi_q[i] <= 32'd0;
           table_data_q[i]    <= 32'd0;
           table_mask_q[i]    <= 1'b1;
-        end else if (table_write && ({25'd0, rb_index} == i)) begin
+        end else if (table_write && (rb_index == i[IW-1:0])) begin
           case (rb_field)
-            2'd0: table_addr_lo_q[i] <= merge(table_addr_lo_q[i], rb_wdata, rb_be) & ~32'd3;
-            2'd1: table_addr_hi_q[i] <= merge(table_addr_hi_q[i], rb_wdata, rb_be);
-            2'd2: table_data_q[i] <= merge(table_data_q[i], rb_wdata, rb_be);
+            FIELD_ADDR_LO:
+            table_addr_lo_q[i] <= merge(table_addr_lo_q[i], rb_wdata, rb_be) & ~32'd3;
+            FIELD_ADDR_HI: table_addr_hi_q[i] <= merge(table_addr_hi_q[i], rb_wdata, rb_be);
+            FIELD_DATA: table_data_q[i] <= merge(table_data_q[i], rb_wdata, rb_be);
             default: begin
               if (rb_be[0]) begin
                 table_mask_q[i] <= rb_wdata[CM_MSIX_CTRL_MASK];
@@ -419,7 +427,7 @@ module cm_msix (
       rdata = read_vector;
     end
     if (hit_pba && !rb_addr[2]) begin
-      rdata = {30'd0, read_pba};
+      rdata = {{(32 - CM_MSIX_VECS) {1'b0}}, read_pba};
     end
   end
 

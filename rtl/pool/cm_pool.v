@@ -1,101 +1,108 @@
 // Pool manager: 33 entropy pools in SECDED SRAM, refill, takes and zeroize.
+`include "cm_widths.vh"
+
 module cm_pool (
     input wire clk,
     input wire rst_n,
 
     // CONDITIONER
-    input  wire         cnd_pool_valid,
-    output wire         pool_cnd_ready,
-    input  wire [255:0] cnd_pool_digest,
-    input  wire [  1:0] cnd_pool_src,
+    input  wire                    cnd_pool_valid,
+    output wire                    pool_cnd_ready,
+    input  wire [`CM_DIGEST_W-1:0] cnd_pool_digest,
+    input  wire [             1:0] cnd_pool_src,
 
     // HELD-READ TRACKER
-    input  wire         hrt_pool_req_valid,
-    output wire         pool_hrt_req_ready,
-    input  wire [  5:0] hrt_pool_req_func,
-    input  wire [  3:0] hrt_pool_req_words,
-    output wire         pool_hrt_gnt_valid,
-    output wire [  3:0] pool_hrt_gnt_words,
-    output wire         pool_hrt_gnt_blocked,
-    output wire         pool_hrt_word_valid,
-    output wire [ 31:0] pool_hrt_word_data,
-    output wire         pool_hrt_word_bad,
-    output wire [ 32:0] pool_hrt_nonempty,
-    output wire [329:0] pool_hrt_level,
-    input  wire [ 32:0] hrt_pool_wait,
-    input  wire [ 32:0] hrt_pool_claim,
-    input  wire         hrt_pool_act_valid,
-    input  wire [  5:0] hrt_pool_act_func,
+    input  wire                             hrt_pool_req_valid,
+    output wire                             pool_hrt_req_ready,
+    input  wire [           `CM_FUNC_W-1:0] hrt_pool_req_func,
+    input  wire [                      3:0] hrt_pool_req_words,
+    output wire                             pool_hrt_gnt_valid,
+    output wire [                      3:0] pool_hrt_gnt_words,
+    output wire                             pool_hrt_gnt_blocked,
+    output wire                             pool_hrt_word_valid,
+    output wire [                     31:0] pool_hrt_word_data,
+    output wire                             pool_hrt_word_bad,
+    output wire [            `CM_NFUNC-1:0] pool_hrt_nonempty,
+    output wire [`CM_NFUNC*`CM_LEVEL_W-1:0] pool_hrt_level,
+    input  wire [            `CM_NFUNC-1:0] hrt_pool_wait,
+    input  wire [            `CM_NFUNC-1:0] hrt_pool_claim,
+    input  wire                             hrt_pool_act_valid,
+    input  wire [           `CM_FUNC_W-1:0] hrt_pool_act_func,
 
     // DMA RING ENGINE
-    input  wire        dma_pool_req_valid,
-    output wire        pool_dma_req_ready,
-    input  wire [ 5:0] dma_pool_req_func,
-    output wire        pool_dma_gnt_valid,
-    output wire        pool_dma_gnt_ok,
-    output wire        pool_dma_word_valid,
-    output wire [31:0] pool_dma_word_data,
-    output wire        pool_dma_word_bad,
-    output wire [32:0] pool_dma_avail,
-    input  wire [32:0] dma_pool_ring_on,
+    input  wire                  dma_pool_req_valid,
+    output wire                  pool_dma_req_ready,
+    input  wire [`CM_FUNC_W-1:0] dma_pool_req_func,
+    output wire                  pool_dma_gnt_valid,
+    output wire                  pool_dma_gnt_ok,
+    output wire                  pool_dma_word_valid,
+    output wire [          31:0] pool_dma_word_data,
+    output wire                  pool_dma_word_bad,
+    output wire [ `CM_NFUNC-1:0] pool_dma_avail,
+    input  wire [ `CM_NFUNC-1:0] dma_pool_ring_on,
 
     // REGISTER BUS
-    input  wire        rb_valid,
-    input  wire        rb_write,
-    input  wire [ 5:0] rb_func,
-    input  wire [15:0] rb_addr,
-    input  wire [31:0] rb_wdata,
-    input  wire [ 3:0] rb_be,
-    output wire        pool_rb_hit,
-    output wire [31:0] pool_rb_rdata,
+    input  wire                  rb_valid,
+    input  wire                  rb_write,
+    input  wire [`CM_FUNC_W-1:0] rb_func,
+    input  wire [          15:0] rb_addr,
+    input  wire [          31:0] rb_wdata,
+    input  wire [           3:0] rb_be,
+    output wire                  pool_rb_hit,
+    output wire [          31:0] pool_rb_rdata,
 
     // FUNCTION CONTROL
-    input  wire [32:0] ctl_flr_busy,
-    output wire [32:0] pool_flr_done,
-    output wire        pool_ctl_ded_valid,
-    output wire [ 5:0] pool_ctl_ded_func
+    input  wire [ `CM_NFUNC-1:0] ctl_flr_busy,
+    output wire [ `CM_NFUNC-1:0] pool_flr_done,
+    output wire                  pool_ctl_ded_valid,
+    output wire [`CM_FUNC_W-1:0] pool_ctl_ded_func
 );
 
-  wire [131:0] cfg_weight;
-  wire [230:0] cfg_cap;
-  wire         zero_go;
-  wire         zero_all;
-  wire [  5:0] zero_func;
-  wire         zero_busy;
-  wire [ 32:0] zeroizing;
-  wire [ 32:0] zero_clear;
-  wire [ 32:0] drain_busy;
-  wire [ 32:0] write_busy;
-  wire [329:0] level;
+  // The include file is shared by every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  wire [    CM_NFUNC*CM_WEIGHT_W-1:0] cfg_weight;
+  wire [       CM_NFUNC*CM_CAP_W-1:0] cfg_cap;
+  wire                                zero_go;
+  wire                                zero_all;
+  wire [               CM_FUNC_W-1:0] zero_func;
+  wire                                zero_busy;
+  wire [                CM_NFUNC-1:0] zeroizing;
+  wire [                CM_NFUNC-1:0] zero_clear;
+  wire [                CM_NFUNC-1:0] drain_busy;
+  wire [                CM_NFUNC-1:0] write_busy;
+  wire [     CM_NFUNC*CM_LEVEL_W-1:0] level;
 
   // Pending counts are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [329:0] pending;
+  wire [     CM_NFUNC*CM_LEVEL_W-1:0] pending;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire         take_valid;
-  wire [  5:0] take_func;
-  wire [  4:0] take_words;
-  wire         hrt_job_push;
-  wire         dma_job_push;
-  wire [ 19:0] job_data;
-  wire         hrt_job_full;
-  wire         dma_job_full;
-  wire         job_done;
-  wire [  5:0] job_done_func;
-  wire         commit_valid;
-  wire [  5:0] commit_func;
-  wire         wr_start;
-  wire [  5:0] wr_func;
-  wire [  8:0] wr_base;
-  wire [255:0] wr_digest;
-  wire [  8:0] sweep_req;
-  wire [ 98:0] sweep_addr;
-  wire [  8:0] sweep_gnt;
-  wire         sec_valid;
+  wire                                take_valid;
+  wire [               CM_FUNC_W-1:0] take_func;
+  wire [               CM_TAKE_W-1:0] take_words;
+  wire                                hrt_job_push;
+  wire                                dma_job_push;
+  wire [                CM_JOB_W-1:0] job_data;
+  wire                                hrt_job_full;
+  wire                                dma_job_full;
+  wire                                job_done;
+  wire [               CM_FUNC_W-1:0] job_done_func;
+  wire                                commit_valid;
+  wire [               CM_FUNC_W-1:0] commit_func;
+  wire                                wr_start;
+  wire [               CM_FUNC_W-1:0] wr_func;
+  wire [              CM_POOL_AW-1:0] wr_base;
+  wire [             CM_DIGEST_W-1:0] wr_digest;
+  wire [           CM_POOL_BANKS-1:0] sweep_req;
+  wire [CM_POOL_BANKS*CM_BANK_AW-1:0] sweep_addr;
+  wire [           CM_POOL_BANKS-1:0] sweep_gnt;
+  wire                                sec_valid;
 
   // The source of a digest does not steer the pick
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  1:0] unused_src = cnd_pool_src;
+  wire [                         1:0] unused_src = cnd_pool_src;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cm_pool_regs u_regs (

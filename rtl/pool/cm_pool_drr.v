@@ -1,36 +1,38 @@
 // Refill scheduling by weighted deficit round robin, with pending counts and write pointers.
+`include "cm_widths.vh"
+
 module cm_pool_drr (
     input wire clk,
     input wire rst_n,
 
     // CONDITIONER
-    input  wire         cnd_pool_valid,
-    output wire         pool_cnd_ready,
-    input  wire [255:0] cnd_pool_digest,
+    input  wire                    cnd_pool_valid,
+    output wire                    pool_cnd_ready,
+    input  wire [`CM_DIGEST_W-1:0] cnd_pool_digest,
 
     // ACTIVITY
-    input wire [32:0] hrt_pool_wait,
-    input wire        hrt_pool_act_valid,
-    input wire [ 5:0] hrt_pool_act_func,
-    input wire [32:0] dma_pool_ring_on,
-    input wire [32:0] flr_busy,
+    input wire [ `CM_NFUNC-1:0] hrt_pool_wait,
+    input wire                  hrt_pool_act_valid,
+    input wire [`CM_FUNC_W-1:0] hrt_pool_act_func,
+    input wire [ `CM_NFUNC-1:0] dma_pool_ring_on,
+    input wire [ `CM_NFUNC-1:0] flr_busy,
 
     // CONFIGURATION AND POOL STATE
-    input  wire [131:0] cfg_weight,
-    input  wire [230:0] cfg_cap,
-    input  wire [329:0] level,
-    input  wire [ 32:0] zeroizing,
-    input  wire [ 32:0] zero_clear,
-    output wire [329:0] pending,
-    output wire [ 32:0] write_busy,
+    input wire [`CM_NFUNC*`CM_WEIGHT_W-1:0] cfg_weight,
+    input wire [`CM_NFUNC*`CM_CAP_W-1:0] cfg_cap,
+    input wire [`CM_NFUNC*`CM_LEVEL_W-1:0] level,
+    input wire [`CM_NFUNC-1:0] zeroizing,
+    input wire [`CM_NFUNC-1:0] zero_clear,
+    output wire [`CM_NFUNC*`CM_LEVEL_W-1:0] pending,
+    output wire [`CM_NFUNC-1:0] write_busy,
 
     // REFILL WRITER
-    output reg          wr_start,
-    output reg  [  5:0] wr_func,
-    output reg  [  8:0] wr_base,
-    output reg  [255:0] wr_digest,
-    input  wire         commit_valid,
-    input  wire [  5:0] commit_func
+    output reg                     wr_start,
+    output reg  [  `CM_FUNC_W-1:0] wr_func,
+    output reg  [ `CM_POOL_AW-1:0] wr_base,
+    output reg  [`CM_DIGEST_W-1:0] wr_digest,
+    input  wire                    commit_valid,
+    input  wire [  `CM_FUNC_W-1:0] commit_func
 );
 
   // The include file is shared by every unit

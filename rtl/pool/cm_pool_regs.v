@@ -1,37 +1,39 @@
 // Pool manager registers on the register bus.
+`include "cm_widths.vh"
+
 module cm_pool_regs (
     input wire clk,
     input wire rst_n,
 
     // REGISTER BUS
-    input  wire        rb_valid,
-    input  wire        rb_write,
-    input  wire [ 5:0] rb_func,
-    input  wire [15:0] rb_addr,
-    input  wire [31:0] rb_wdata,
+    input  wire                  rb_valid,
+    input  wire                  rb_write,
+    input  wire [`CM_FUNC_W-1:0] rb_func,
+    input  wire [          15:0] rb_addr,
+    input  wire [          31:0] rb_wdata,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 3:0] rb_be,         // no pool field has writable bits in bytes 2 and 3
+    input  wire [           3:0] rb_be,         // no pool field has writable bits in bytes 2 and 3
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg         pool_rb_hit,
-    output reg  [31:0] pool_rb_rdata,
+    output reg                   pool_rb_hit,
+    output reg  [          31:0] pool_rb_rdata,
 
     // STATUS IN
-    input wire [ 32:0] flr_busy,
-    input wire [329:0] level,
-    input wire         take_valid,
-    input wire [  5:0] take_func,
-    input wire [  4:0] take_words,
-    input wire         ded_valid,
-    input wire [  5:0] ded_func,
-    input wire         sec_valid,
-    input wire         zero_busy,
+    input wire [            `CM_NFUNC-1:0] flr_busy,
+    input wire [`CM_NFUNC*`CM_LEVEL_W-1:0] level,
+    input wire                             take_valid,
+    input wire [           `CM_FUNC_W-1:0] take_func,
+    input wire [           `CM_TAKE_W-1:0] take_words,
+    input wire                             ded_valid,
+    input wire [           `CM_FUNC_W-1:0] ded_func,
+    input wire                             sec_valid,
+    input wire                             zero_busy,
 
     // CONFIGURATION OUT
-    output wire [131:0] cfg_weight,
-    output wire [230:0] cfg_cap,
-    output reg          zero_go,
-    output reg          zero_all,
-    output reg  [  5:0] zero_func
+    output wire [`CM_NFUNC*`CM_WEIGHT_W-1:0] cfg_weight,
+    output wire [   `CM_NFUNC*`CM_CAP_W-1:0] cfg_cap,
+    output reg                               zero_go,
+    output reg                               zero_all,
+    output reg  [            `CM_FUNC_W-1:0] zero_func
 );
 
   // The include files are shared by every unit
@@ -76,7 +78,7 @@ module cm_pool_regs (
   // DECODE
   wire func_ok = (rb_func < CM_NFUNC);
   wire pf = (rb_func == 6'd0);
-  wire [5:0] cfg_index = rb_addr[7:2];
+  wire [CM_FUNC_W-1:0] cfg_index = rb_addr[7:2];
   wire hit_level = func_ok && (rb_addr == CM_FN_LEVEL);
   wire hit_ded = func_ok && (rb_addr == CM_FN_DED);
   wire hit_words = func_ok && (rb_addr == CM_FN_WORDS);
@@ -134,8 +136,8 @@ module cm_pool_regs (
   // GRANTED WORDS
   // The take is decoded into one bit per function a cycle ahead of the add,
   // to keep the decode and the fan-out to 33 counters out of the adder's cycle.
-  reg [CM_NFUNC-1:0] take_hit_q;
-  reg [         4:0] take_words_q;
+  reg [ CM_NFUNC-1:0] take_hit_q;
+  reg [CM_TAKE_W-1:0] take_words_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

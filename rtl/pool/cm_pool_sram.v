@@ -1,29 +1,31 @@
 // Pool SRAM banks with fetch, refill write and sweep access, and SECDED on the way out.
+`include "cm_widths.vh"
+
 module cm_pool_sram (
     input wire clk,
     input wire rst_n,
 
     // FETCH JOBS
-    input  wire        hrt_job_push,
-    input  wire        dma_job_push,
-    input  wire [19:0] job_data,
-    output wire        hrt_job_full,
-    output wire        dma_job_full,
-    output reg         job_done,
-    output reg  [ 5:0] job_done_func,
+    input  wire                  hrt_job_push,
+    input  wire                  dma_job_push,
+    input  wire [ `CM_JOB_W-1:0] job_data,
+    output wire                  hrt_job_full,
+    output wire                  dma_job_full,
+    output reg                   job_done,
+    output reg  [`CM_FUNC_W-1:0] job_done_func,
 
     // REFILL WRITER
-    input  wire         wr_start,
-    input  wire [  5:0] wr_func,
-    input  wire [  8:0] wr_base,
-    input  wire [255:0] wr_digest,
-    output reg          commit_valid,
-    output reg  [  5:0] commit_func,
+    input  wire                    wr_start,
+    input  wire [  `CM_FUNC_W-1:0] wr_func,
+    input  wire [ `CM_POOL_AW-1:0] wr_base,
+    input  wire [`CM_DIGEST_W-1:0] wr_digest,
+    output reg                     commit_valid,
+    output reg  [  `CM_FUNC_W-1:0] commit_func,
 
     // SWEEP
-    input  wire [ 8:0] sweep_req,
-    input  wire [98:0] sweep_addr,
-    output wire [ 8:0] sweep_gnt,
+    input wire [`CM_POOL_BANKS-1:0] sweep_req,
+    input wire [`CM_POOL_BANKS*`CM_BANK_AW-1:0] sweep_addr,
+    output wire [`CM_POOL_BANKS-1:0] sweep_gnt,
 
     // WORD STREAMS
     output reg        pool_hrt_word_valid,
@@ -34,9 +36,9 @@ module cm_pool_sram (
     output reg        pool_dma_word_bad,
 
     // ERRORS
-    output reg       ded_valid,
-    output reg [5:0] ded_func,
-    output reg       sec_valid
+    output reg                  ded_valid,
+    output reg [`CM_FUNC_W-1:0] ded_func,
+    output reg                  sec_valid
 );
 
   // The include file is shared by every unit
@@ -44,21 +46,20 @@ module cm_pool_sram (
   `include "cm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam JOB_W = CM_FUNC_W + CM_POOL_AW + 5;
   localparam BANK_W = 4;
 
   // FETCH QUEUES
-  wire [JOB_W-1:0] hrt_head;
-  wire [JOB_W-1:0] dma_head;
-  wire             hrt_empty;
-  wire             dma_empty;
-  reg  [      4:0] hrt_index_q;
-  reg  [      4:0] dma_index_q;
-  wire             hrt_pop;
-  wire             dma_pop;
+  wire [ CM_JOB_W-1:0] hrt_head;
+  wire [ CM_JOB_W-1:0] dma_head;
+  wire                 hrt_empty;
+  wire                 dma_empty;
+  reg  [CM_TAKE_W-1:0] hrt_index_q;
+  reg  [CM_TAKE_W-1:0] dma_index_q;
+  wire                 hrt_pop;
+  wire                 dma_pop;
 
   cm_fifo #(
-      .WIDTH(JOB_W),
+      .WIDTH(CM_JOB_W),
       .DEPTH(4),
       .AW   (2)
   ) u_hrt_jobs (
@@ -76,7 +77,7 @@ module cm_pool_sram (
   );
 
   cm_fifo #(
-      .WIDTH(JOB_W),
+      .WIDTH(CM_JOB_W),
       .DEPTH(4),
       .AW   (2)
   ) u_dma_jobs (
@@ -93,12 +94,12 @@ module cm_pool_sram (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  wire [  CM_FUNC_W-1:0] hrt_func = hrt_head[JOB_W-1-:CM_FUNC_W];
-  wire [ CM_POOL_AW-1:0] hrt_addr = hrt_head[5+:CM_POOL_AW] + {4'd0, hrt_index_q};
-  wire                   hrt_last = (hrt_index_q + 1'b1 == hrt_head[4:0]);
-  wire [  CM_FUNC_W-1:0] dma_func = dma_head[JOB_W-1-:CM_FUNC_W];
-  wire [ CM_POOL_AW-1:0] dma_addr = dma_head[5+:CM_POOL_AW] + {4'd0, dma_index_q};
-  wire                   dma_last = (dma_index_q + 1'b1 == dma_head[4:0]);
+  wire [  CM_FUNC_W-1:0] hrt_func = hrt_head[CM_JOB_W-1-:CM_FUNC_W];
+  wire [ CM_POOL_AW-1:0] hrt_addr = hrt_head[CM_TAKE_W+:CM_POOL_AW] + {4'd0, hrt_index_q};
+  wire                   hrt_last = (hrt_index_q + 1'b1 == hrt_head[CM_TAKE_W-1:0]);
+  wire [  CM_FUNC_W-1:0] dma_func = dma_head[CM_JOB_W-1-:CM_FUNC_W];
+  wire [ CM_POOL_AW-1:0] dma_addr = dma_head[CM_TAKE_W+:CM_POOL_AW] + {4'd0, dma_index_q};
+  wire                   dma_last = (dma_index_q + 1'b1 == dma_head[CM_TAKE_W-1:0]);
 
   // REFILL WRITER
   reg                    write_busy_q;

@@ -1,47 +1,49 @@
 // Take stage: grants for held reads and DMA, pool levels and read pointers.
+`include "cm_widths.vh"
+
 module cm_pool_take (
     input wire clk,
     input wire rst_n,
 
     // HELD-READ TRACKER
-    input  wire        hrt_pool_req_valid,
-    output wire        pool_hrt_req_ready,
-    input  wire [ 5:0] hrt_pool_req_func,
-    input  wire [ 3:0] hrt_pool_req_words,
-    output reg         pool_hrt_gnt_valid,
-    output reg  [ 3:0] pool_hrt_gnt_words,
-    output reg         pool_hrt_gnt_blocked,
-    output wire [32:0] pool_hrt_nonempty,
-    input  wire [32:0] hrt_pool_claim,
+    input  wire                  hrt_pool_req_valid,
+    output wire                  pool_hrt_req_ready,
+    input  wire [`CM_FUNC_W-1:0] hrt_pool_req_func,
+    input  wire [           3:0] hrt_pool_req_words,
+    output reg                   pool_hrt_gnt_valid,
+    output reg  [           3:0] pool_hrt_gnt_words,
+    output reg                   pool_hrt_gnt_blocked,
+    output wire [ `CM_NFUNC-1:0] pool_hrt_nonempty,
+    input  wire [ `CM_NFUNC-1:0] hrt_pool_claim,
 
     // DMA RING ENGINE
-    input  wire        dma_pool_req_valid,
-    output wire        pool_dma_req_ready,
-    input  wire [ 5:0] dma_pool_req_func,
-    output reg         pool_dma_gnt_valid,
-    output reg         pool_dma_gnt_ok,
-    output reg  [32:0] pool_dma_avail,
+    input  wire                  dma_pool_req_valid,
+    output wire                  pool_dma_req_ready,
+    input  wire [`CM_FUNC_W-1:0] dma_pool_req_func,
+    output reg                   pool_dma_gnt_valid,
+    output reg                   pool_dma_gnt_ok,
+    output reg  [ `CM_NFUNC-1:0] pool_dma_avail,
 
     // FETCH JOBS
-    input  wire        hrt_job_full,
-    input  wire        dma_job_full,
-    output reg         hrt_job_push,
-    output reg         dma_job_push,
-    output reg  [19:0] job_data,      // {func, start address, words}
-    input  wire        job_done,
-    input  wire [ 5:0] job_done_func,
+    input  wire                  hrt_job_full,
+    input  wire                  dma_job_full,
+    output reg                   hrt_job_push,
+    output reg                   dma_job_push,
+    output reg  [ `CM_JOB_W-1:0] job_data,      // {func, start address, words}
+    input  wire                  job_done,
+    input  wire [`CM_FUNC_W-1:0] job_done_func,
 
     // POOL STATE
-    input  wire         commit_valid,
-    input  wire [  5:0] commit_func,
-    input  wire [ 32:0] zeroizing,
-    input  wire [ 32:0] zero_clear,
-    output wire [329:0] level,
-    output wire [329:0] level_hrt,     // less any ring take in flight
-    output wire [ 32:0] drain_busy,
-    output reg          take_valid,
-    output reg  [  5:0] take_func,
-    output reg  [  4:0] take_words
+    input  wire                             commit_valid,
+    input  wire [           `CM_FUNC_W-1:0] commit_func,
+    input  wire [            `CM_NFUNC-1:0] zeroizing,
+    input  wire [            `CM_NFUNC-1:0] zero_clear,
+    output wire [`CM_NFUNC*`CM_LEVEL_W-1:0] level,
+    output wire [`CM_NFUNC*`CM_LEVEL_W-1:0] level_hrt,     // less any ring take in flight
+    output wire [            `CM_NFUNC-1:0] drain_busy,
+    output reg                              take_valid,
+    output reg  [           `CM_FUNC_W-1:0] take_func,
+    output reg  [           `CM_TAKE_W-1:0] take_words
 );
 
   // The include file is shared by every unit
@@ -152,10 +154,10 @@ module cm_pool_take (
 
   // GRANT
   wire dma_ok = !blocked_s2 && (level_s2 >= CM_DMA_GRANT_WORDS);
-  wire [4:0] hrt_words = blocked_s2 ? 5'd0 :
-                         (level_s2 < {6'd0, words_s2}) ? level_s2[4:0] : {1'b0, words_s2};
-  wire [4:0] grant_s2 = dma_s2 ? (dma_ok ? CM_DMA_GRANT_WORDS[4:0] : 5'd0) : hrt_words;
-  wire take_s2 = req_s2 && (grant_s2 != 5'd0);
+  wire [CM_TAKE_W-1:0] hrt_words = blocked_s2 ? {CM_TAKE_W{1'b0}} :
+                         (level_s2 < {6'd0, words_s2}) ? level_s2[CM_TAKE_W-1:0] : {1'b0, words_s2};
+  wire [CM_TAKE_W-1:0] grant_s2 = dma_s2 ? (dma_ok ? CM_DMA_GRANT_WORDS[CM_TAKE_W-1:0] : {CM_TAKE_W{1'b0}}) : hrt_words;
+  wire take_s2 = req_s2 && (grant_s2 != {CM_TAKE_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,10 +168,10 @@ module cm_pool_take (
       pool_dma_gnt_ok      <= 1'b0;
       hrt_job_push         <= 1'b0;
       dma_job_push         <= 1'b0;
-      job_data             <= 20'd0;
+      job_data             <= {CM_JOB_W{1'b0}};
       take_valid           <= 1'b0;
       take_func            <= {CM_FUNC_W{1'b0}};
-      take_words           <= 5'd0;
+      take_words           <= {CM_TAKE_W{1'b0}};
     end else begin
       pool_hrt_gnt_valid   <= req_s2 && !dma_s2;
       pool_hrt_gnt_words   <= hrt_words[3:0];

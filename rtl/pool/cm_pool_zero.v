@@ -1,28 +1,30 @@
 // Zeroize control: drain, pointer reset and one sweeper per bank.
+`include "cm_widths.vh"
+
 module cm_pool_zero (
     input wire clk,
     input wire rst_n,
 
     // REQUESTS
-    input wire        zero_go,
-    input wire        zero_all,
-    input wire [ 5:0] zero_func,
-    input wire [32:0] flr_busy,
+    input wire                  zero_go,
+    input wire                  zero_all,
+    input wire [`CM_FUNC_W-1:0] zero_func,
+    input wire [ `CM_NFUNC-1:0] flr_busy,
 
     // DRAIN
-    input wire [32:0] drain_busy,
-    input wire [32:0] write_busy,
+    input wire [`CM_NFUNC-1:0] drain_busy,
+    input wire [`CM_NFUNC-1:0] write_busy,
 
     // STATUS
-    output wire [32:0] zeroizing,
-    output wire [32:0] zero_clear,
-    output reg  [32:0] pool_flr_done,
-    output wire        zero_busy,
+    output wire [`CM_NFUNC-1:0] zeroizing,
+    output wire [`CM_NFUNC-1:0] zero_clear,
+    output reg  [`CM_NFUNC-1:0] pool_flr_done,
+    output wire                 zero_busy,
 
     // SWEEP ACCESS, ONE PER BANK
-    output wire [ 8:0] sweep_req,
-    output wire [98:0] sweep_addr,
-    input  wire [ 8:0] sweep_gnt
+    output wire [`CM_POOL_BANKS-1:0] sweep_req,
+    output wire [`CM_POOL_BANKS*`CM_BANK_AW-1:0] sweep_addr,
+    input wire [`CM_POOL_BANKS-1:0] sweep_gnt
 );
 
   // The include file is shared by every unit

@@ -1,98 +1,107 @@
 // RX decode: TLP parsing, request checks, register bus and hand-off to the tracker, TX and cache.
+`include "cm_widths.vh"
+
 module cm_rxd (
     input wire clk,
     input wire rst_n,
 
     // RX PORT
-    input  wire         rx_valid,
-    output wire         rx_ready,
-    input  wire         rx_sop,
-    input  wire         rx_eop,
-    input  wire [127:0] rx_data,
-    input  wire [  5:0] rx_func,
-    output wire         rx_np_ok,
+    input  wire                  rx_valid,
+    output wire                  rx_ready,
+    input  wire                  rx_sop,
+    input  wire                  rx_eop,
+    input  wire [`CM_BEAT_W-1:0] rx_data,
+    input  wire [`CM_FUNC_W-1:0] rx_func,
+    output wire                  rx_np_ok,
 
     // REGISTER BUS
-    output wire        rb_valid,
-    output wire        rb_write,
-    output wire [ 5:0] rb_func,
-    output wire [15:0] rb_addr,
-    output wire [31:0] rb_wdata,
-    output wire [ 3:0] rb_be,
-    input  wire        ctl_rb_hit,
-    input  wire [31:0] ctl_rb_rdata,
-    input  wire        sfe_rb_hit,
-    input  wire [31:0] sfe_rb_rdata,
-    input  wire        cnd_rb_hit,
-    input  wire [31:0] cnd_rb_rdata,
-    input  wire        pool_rb_hit,
-    input  wire [31:0] pool_rb_rdata,
-    input  wire        hrt_rb_hit,
-    input  wire [31:0] hrt_rb_rdata,
-    input  wire        dma_rb_hit,
-    input  wire [31:0] dma_rb_rdata,
-    input  wire        msix_rb_hit,
-    input  wire [31:0] msix_rb_rdata,
-    input  wire        atc_rb_hit,
-    input  wire [31:0] atc_rb_rdata,
+    output wire                  rb_valid,
+    output wire                  rb_write,
+    output wire [`CM_FUNC_W-1:0] rb_func,
+    output wire [          15:0] rb_addr,
+    output wire [          31:0] rb_wdata,
+    output wire [           3:0] rb_be,
+    input  wire                  ctl_rb_hit,
+    input  wire [          31:0] ctl_rb_rdata,
+    input  wire                  sfe_rb_hit,
+    input  wire [          31:0] sfe_rb_rdata,
+    input  wire                  cnd_rb_hit,
+    input  wire [          31:0] cnd_rb_rdata,
+    input  wire                  pool_rb_hit,
+    input  wire [          31:0] pool_rb_rdata,
+    input  wire                  hrt_rb_hit,
+    input  wire [          31:0] hrt_rb_rdata,
+    input  wire                  dma_rb_hit,
+    input  wire [          31:0] dma_rb_rdata,
+    input  wire                  msix_rb_hit,
+    input  wire [          31:0] msix_rb_rdata,
+    input  wire                  atc_rb_hit,
+    input  wire [          31:0] atc_rb_rdata,
 
     // HELD-READ TRACKER
-    output wire        rxd_hrt_valid,
-    input  wire        hrt_rxd_ready,
-    output wire [ 5:0] rxd_hrt_func,
-    output wire [15:0] rxd_hrt_rid,
-    output wire [ 9:0] rxd_hrt_tag,
-    output wire [ 2:0] rxd_hrt_tc,
-    output wire [ 2:0] rxd_hrt_attr,
-    output wire [ 4:0] rxd_hrt_len,
-    output wire [ 6:0] rxd_hrt_la,
-    output wire [11:0] rxd_hrt_bc,
-    output wire [11:0] rxd_hrt_arrival,
-    output wire [11:0] rxd_time,
+    output wire                    rxd_hrt_valid,
+    input  wire                    hrt_rxd_ready,
+    output wire [  `CM_FUNC_W-1:0] rxd_hrt_func,
+    output wire [   `CM_RID_W-1:0] rxd_hrt_rid,
+    output wire [   `CM_TAG_W-1:0] rxd_hrt_tag,
+    output wire [    `CM_TC_W-1:0] rxd_hrt_tc,
+    output wire [  `CM_ATTR_W-1:0] rxd_hrt_attr,
+    output wire [`CM_RD_LEN_W-1:0] rxd_hrt_len,
+    output wire [    `CM_LA_W-1:0] rxd_hrt_la,
+    output wire [    `CM_BC_W-1:0] rxd_hrt_bc,
+    output wire [  `CM_TIME_W-1:0] rxd_hrt_arrival,
+    output wire [  `CM_TIME_W-1:0] rxd_time,
 
     // TX ARBITER
-    output wire         rxd_txa_valid,
-    input  wire         txa_rxd_ready,
-    output wire         rxd_txa_sop,
-    output wire         rxd_txa_eop,
-    output wire [127:0] rxd_txa_data,
+    output wire                  rxd_txa_valid,
+    input  wire                  txa_rxd_ready,
+    output wire                  rxd_txa_sop,
+    output wire                  rxd_txa_eop,
+    output wire [`CM_BEAT_W-1:0] rxd_txa_data,
 
     // TRANSLATION CACHE
-    output wire         rxd_atc_valid,
-    input  wire         atc_rxd_ready,
-    output wire         rxd_atc_sop,
-    output wire         rxd_atc_eop,
-    output wire [127:0] rxd_atc_data,
-    output wire [  5:0] rxd_atc_func,
+    output wire                  rxd_atc_valid,
+    input  wire                  atc_rxd_ready,
+    output wire                  rxd_atc_sop,
+    output wire                  rxd_atc_eop,
+    output wire [`CM_BEAT_W-1:0] rxd_atc_data,
+    output wire [`CM_FUNC_W-1:0] rxd_atc_func,
 
     // FUNCTION CONTROL
-    input  wire [ 32:0] ctl_func_ok,
-    input  wire         ctl_ready,
-    output wire         rxd_ctl_err_valid,
-    output wire [  5:0] rxd_ctl_err_func,
-    output wire [  2:0] rxd_ctl_err_type,
-    output wire [127:0] rxd_ctl_err_hdr
+    input  wire [     `CM_NFUNC-1:0] ctl_func_ok,
+    input  wire                      ctl_ready,
+    output wire                      rxd_ctl_err_valid,
+    output wire [    `CM_FUNC_W-1:0] rxd_ctl_err_func,
+    output wire [`CM_ERR_TYPE_W-1:0] rxd_ctl_err_type,
+    output wire [    `CM_BEAT_W-1:0] rxd_ctl_err_hdr
 );
 
-  // PARSE
-  wire         np_start;
-  wire         atcq_push;
-  wire [135:0] atcq_push_data;
-  wire         atcq_commit;
-  wire         atcq_rewind;
-  wire         atcq_full;
-  wire         rec_valid;
-  wire         rec_take;
-  wire [127:0] rec_hdr;
-  wire [  5:0] rec_func;
-  wire [ 63:0] rec_data;
-  wire         rec_beats_ok;
-  wire         rec_func_ok;
-  wire         rec_atc_long;
-  wire         rec_prefixed;
-  wire [ 11:0] rec_time;
+  // Shared tables define more than one unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  `include "cm_tlp.vh"
+  `include "cm_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  wire         rxd_run;
+  // PARSE
+  wire                    np_start;
+  wire                    atcq_push;
+  wire [     CM_AQ_W-1:0] atcq_push_data;
+  wire                    atcq_commit;
+  wire                    atcq_rewind;
+  wire                    atcq_full;
+  wire                    rec_valid;
+  wire                    rec_take;
+  wire [   CM_BEAT_W-1:0] rec_hdr;
+  wire [   CM_FUNC_W-1:0] rec_func;
+  wire [CM_RB_DATA_W-1:0] rec_data;
+  wire                    rec_beats_ok;
+  wire                    rec_func_ok;
+  wire                    rec_atc_long;
+  wire                    rec_prefixed;
+  wire [   CM_TIME_W-1:0] rec_time;
+
+  wire                    rxd_run;
 
   cm_rxd_parse u_parse (
       .clk           (clk),
@@ -126,7 +135,7 @@ module cm_rxd (
   );
 
   // TRANSLATION QUEUE
-  wire [135:0] atcq_head;
+  wire [CM_AQ_W-1:0] atcq_head;
 
   cm_rxd_atcq u_atcq (
       .clk      (clk),
@@ -141,30 +150,30 @@ module cm_rxd (
       .pop_data (atcq_head)
   );
 
-  assign rxd_atc_sop  = atcq_head[135];
-  assign rxd_atc_eop  = atcq_head[134];
-  assign rxd_atc_func = atcq_head[133:128];
-  assign rxd_atc_data = atcq_head[127:0];
+  assign rxd_atc_sop  = atcq_head[CM_AQ_SOP];
+  assign rxd_atc_eop  = atcq_head[CM_AQ_EOP];
+  assign rxd_atc_func = atcq_head[CM_AQ_FUNC_LO+:CM_FUNC_W];
+  assign rxd_atc_data = atcq_head[CM_BEAT_W-1:0];
 
   // CHECK
-  wire        plan_np;
-  wire        plan_err;
-  wire [ 2:0] plan_err_type;
-  wire [ 2:0] plan_status;
-  wire        plan_bus;
-  wire        plan_write;
-  wire        plan_two;
-  wire        plan_hrt;
-  wire [15:0] plan_addr;
-  wire [ 3:0] plan_fbe;
-  wire [ 3:0] plan_lbe;
-  wire [15:0] plan_rid;
-  wire [ 9:0] plan_tag;
-  wire [ 2:0] plan_tc;
-  wire [ 2:0] plan_attr;
-  wire [ 4:0] plan_len;
-  wire [ 6:0] plan_la;
-  wire [11:0] plan_bc;
+  wire                     plan_np;
+  wire                     plan_err;
+  wire [CM_ERR_TYPE_W-1:0] plan_err_type;
+  wire [              2:0] plan_status;
+  wire                     plan_bus;
+  wire                     plan_write;
+  wire                     plan_two;
+  wire                     plan_hrt;
+  wire [             15:0] plan_addr;
+  wire [              3:0] plan_fbe;
+  wire [              3:0] plan_lbe;
+  wire [     CM_RID_W-1:0] plan_rid;
+  wire [     CM_TAG_W-1:0] plan_tag;
+  wire [      CM_TC_W-1:0] plan_tc;
+  wire [    CM_ATTR_W-1:0] plan_attr;
+  wire [  CM_RD_LEN_W-1:0] plan_len;
+  wire [      CM_LA_W-1:0] plan_la;
+  wire [      CM_BC_W-1:0] plan_bc;
 
   cm_rxd_check u_check (
       .rec_hdr      (rec_hdr),
@@ -194,12 +203,12 @@ module cm_rxd (
   );
 
   // REGISTER BUS
-  wire        res_cpl_valid;
-  wire        res_hrt_valid;
-  wire [61:0] res_info;
-  wire [ 2:0] res_status;
-  wire [63:0] res_data;
-  wire [11:0] res_time;
+  wire                    res_cpl_valid;
+  wire                    res_hrt_valid;
+  wire [     CM_RI_W-1:0] res_info;
+  wire [             2:0] res_status;
+  wire [CM_RB_DATA_W-1:0] res_data;
+  wire [   CM_TIME_W-1:0] res_time;
 
   cm_rxd_rb u_rb (
       .clk(clk),

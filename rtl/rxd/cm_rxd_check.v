@@ -1,32 +1,34 @@
 // Request checks in the specification's order, turning one TLP record into a plan.
+`include "cm_widths.vh"
+
 module cm_rxd_check (
     // RECORD
-    input wire [127:0] rec_hdr,
-    input wire [  5:0] rec_func,
-    input wire         rec_beats_ok,
-    input wire         rec_func_ok,
-    input wire         rec_atc_long,
-    input wire         rec_prefixed,
+    input wire [`CM_BEAT_W-1:0] rec_hdr,
+    input wire [`CM_FUNC_W-1:0] rec_func,
+    input wire                  rec_beats_ok,
+    input wire                  rec_func_ok,
+    input wire                  rec_atc_long,
+    input wire                  rec_prefixed,
 
     // PLAN
-    output wire        plan_np,        // a completion is owed
-    output wire        plan_err,
-    output wire [ 2:0] plan_err_type,
-    output wire [ 2:0] plan_status,    // completion status when no unit answers it
-    output wire        plan_bus,       // register access
-    output wire        plan_write,
-    output wire        plan_two,       // 2-DW access
-    output wire        plan_hrt,       // entropy-window read
-    output wire [15:0] plan_addr,
-    output wire [ 3:0] plan_fbe,
-    output wire [ 3:0] plan_lbe,
-    output wire [15:0] plan_rid,
-    output wire [ 9:0] plan_tag,
-    output wire [ 2:0] plan_tc,
-    output wire [ 2:0] plan_attr,
-    output wire [ 4:0] plan_len,
-    output wire [ 6:0] plan_la,
-    output wire [11:0] plan_bc
+    output wire                      plan_np,        // a completion is owed
+    output wire                      plan_err,
+    output wire [`CM_ERR_TYPE_W-1:0] plan_err_type,
+    output wire [               2:0] plan_status,    // completion status when no unit answers it
+    output wire                      plan_bus,       // register access
+    output wire                      plan_write,
+    output wire                      plan_two,       // 2-DW access
+    output wire                      plan_hrt,       // entropy-window read
+    output wire [              15:0] plan_addr,
+    output wire [               3:0] plan_fbe,
+    output wire [               3:0] plan_lbe,
+    output wire [     `CM_RID_W-1:0] plan_rid,
+    output wire [     `CM_TAG_W-1:0] plan_tag,
+    output wire [      `CM_TC_W-1:0] plan_tc,
+    output wire [    `CM_ATTR_W-1:0] plan_attr,
+    output wire [  `CM_RD_LEN_W-1:0] plan_len,
+    output wire [      `CM_LA_W-1:0] plan_la,
+    output wire [      `CM_BC_W-1:0] plan_bc
 );
 
   // Shared tables define more than one unit uses.
@@ -118,7 +120,7 @@ module cm_rxd_check (
   wire func_bad = (mem || inv) && !rec_func_ok;
   wire rule_bad = mem && !rule_ok;
 
-  wire [2:0] err_type = malformed ? CM_ERR_MALFORMED
+  wire [CM_ERR_TYPE_W-1:0] err_type = malformed ? CM_ERR_MALFORMED
       : rec_prefixed ? CM_ERR_UR
       : poisoned ? CM_ERR_POISONED
       : (unsupported || func_bad || !rule_bad) ? CM_ERR_UR

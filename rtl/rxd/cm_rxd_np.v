@@ -1,44 +1,49 @@
 // Non-posted queues: held-read requests, register-read and error completions, and rx_np_ok.
+`include "cm_widths.vh"
+
 module cm_rxd_np (
     input wire clk,
     input wire rst_n,
 
     // ACCOUNTING AND RESULTS
-    input  wire        np_start,
-    input  wire        res_cpl_valid,
-    input  wire        res_hrt_valid,
-    input  wire [61:0] res_info,
-    input  wire [ 2:0] res_status,
-    input  wire [63:0] res_data,
-    input  wire [11:0] res_time,
-    input  wire        rxd_run,
-    output reg         rx_np_ok,
+    input  wire                     np_start,
+    input  wire                     res_cpl_valid,
+    input  wire                     res_hrt_valid,
+    input  wire [     `CM_RI_W-1:0] res_info,
+    input  wire [              2:0] res_status,
+    input  wire [`CM_RB_DATA_W-1:0] res_data,
+    input  wire [   `CM_TIME_W-1:0] res_time,
+    input  wire                     rxd_run,
+    output reg                      rx_np_ok,
 
     // HELD-READ TRACKER
-    output wire        rxd_hrt_valid,
-    input  wire        hrt_rxd_ready,
-    output wire [ 5:0] rxd_hrt_func,
-    output wire [15:0] rxd_hrt_rid,
-    output wire [ 9:0] rxd_hrt_tag,
-    output wire [ 2:0] rxd_hrt_tc,
-    output wire [ 2:0] rxd_hrt_attr,
-    output wire [ 4:0] rxd_hrt_len,
-    output wire [ 6:0] rxd_hrt_la,
-    output wire [11:0] rxd_hrt_bc,
-    output wire [11:0] rxd_hrt_arrival,
+    output wire                    rxd_hrt_valid,
+    input  wire                    hrt_rxd_ready,
+    output wire [  `CM_FUNC_W-1:0] rxd_hrt_func,
+    output wire [   `CM_RID_W-1:0] rxd_hrt_rid,
+    output wire [   `CM_TAG_W-1:0] rxd_hrt_tag,
+    output wire [    `CM_TC_W-1:0] rxd_hrt_tc,
+    output wire [  `CM_ATTR_W-1:0] rxd_hrt_attr,
+    output wire [`CM_RD_LEN_W-1:0] rxd_hrt_len,
+    output wire [    `CM_LA_W-1:0] rxd_hrt_la,
+    output wire [    `CM_BC_W-1:0] rxd_hrt_bc,
+    output wire [  `CM_TIME_W-1:0] rxd_hrt_arrival,
 
     // TX ARBITER
-    output wire         rxd_txa_valid,
-    input  wire         txa_rxd_ready,
-    output wire         rxd_txa_sop,
-    output wire         rxd_txa_eop,
-    output wire [127:0] rxd_txa_data
+    output wire                  rxd_txa_valid,
+    input  wire                  txa_rxd_ready,
+    output wire                  rxd_txa_sop,
+    output wire                  rxd_txa_eop,
+    output wire [`CM_BEAT_W-1:0] rxd_txa_data
 );
 
   // Shared tables define more than one unit uses.
   /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
   `include "cm_tlp.vh"
+  `include "cm_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "cm_cpl.vh"
 
   localparam DEPTH = 8;
   localparam AW = 3;
@@ -46,8 +51,10 @@ module cm_rxd_np (
 
   // Two non-posted TLPs may already be committed when rx_np_ok falls.
   localparam [CNT_W-1:0] NP_OK_MAX = DEPTH - 3;
-  localparam HRT_W = 74;
-  localparam CPL_W = 129;
+  localparam HRT_W = CM_TIME_W + CM_RI_W;  // {arrival, read info}
+  localparam CPL_STATUS_LO = CM_RI_W;  // {data, status, read info}
+  localparam CPL_DATA_LO = CPL_STATUS_LO + CM_CST_W;
+  localparam CPL_W = CPL_DATA_LO + CM_RB_DATA_W;
 
   // HELD-READ QUEUE
   wire [HRT_W-1:0] hrt_head;
@@ -76,15 +83,15 @@ module cm_rxd_np (
   );
 
   assign rxd_hrt_valid   = !hrt_empty;
-  assign rxd_hrt_func    = hrt_head[61:56];
-  assign rxd_hrt_rid     = hrt_head[55:40];
-  assign rxd_hrt_tag     = hrt_head[39:30];
-  assign rxd_hrt_tc      = hrt_head[29:27];
-  assign rxd_hrt_attr    = hrt_head[26:24];
-  assign rxd_hrt_la      = hrt_head[23:17];
-  assign rxd_hrt_bc      = hrt_head[16:5];
-  assign rxd_hrt_len     = hrt_head[4:0];
-  assign rxd_hrt_arrival = hrt_head[73:62];
+  assign rxd_hrt_func    = hrt_head[CM_RI_FUNC_LO+:CM_FUNC_W];
+  assign rxd_hrt_rid     = hrt_head[CM_RR_RID_LO+:CM_RID_W];
+  assign rxd_hrt_tag     = hrt_head[CM_RR_TAG_LO+:CM_TAG_W];
+  assign rxd_hrt_tc      = hrt_head[CM_RR_TC_LO+:CM_TC_W];
+  assign rxd_hrt_attr    = hrt_head[CM_RR_ATTR_LO+:CM_ATTR_W];
+  assign rxd_hrt_la      = hrt_head[CM_RR_LA_LO+:CM_LA_W];
+  assign rxd_hrt_bc      = hrt_head[CM_RR_BC_LO+:CM_BC_W];
+  assign rxd_hrt_len     = hrt_head[CM_RR_LEN_LO+:CM_RD_LEN_W];
+  assign rxd_hrt_arrival = hrt_head[CM_RI_W+:CM_TIME_W];
 
   // COMPLETION QUEUE
   wire [CPL_W-1:0] cpl_head;
@@ -122,25 +129,29 @@ module cm_rxd_np (
   end
 
   // DESCRIPTOR BEAT
-  wire [  4:0] cpl_len = cpl_head[4:0];
-  wire [127:0] cpl_desc;
+  wire [CM_RD_LEN_W-1:0] cpl_len = cpl_head[CM_RR_LEN_LO+:CM_RD_LEN_W];
 
-  assign cpl_desc[CM_CD_FUNC_LO+:6]    = cpl_head[61:56];
-  assign cpl_desc[CM_CD_RID_LO+:16]    = cpl_head[55:40];
-  assign cpl_desc[CM_CD_TAG_LO+:10]    = cpl_head[39:30];
-  assign cpl_desc[CM_CD_TC_LO+:3]      = cpl_head[29:27];
-  assign cpl_desc[CM_CD_ATTR_LO+:3]    = cpl_head[26:24];
-  assign cpl_desc[CM_CD_STATUS_LO+:3]  = cpl_head[64:62];
-  assign cpl_desc[CM_CD_LA_LO+:7]      = cpl_head[23:17];
-  assign cpl_desc[CM_CD_BC_LO+:12]     = cpl_head[16:5];
-  assign cpl_desc[CM_CD_LEN_LO+:5]     = cpl_len;
-  assign cpl_desc[CM_CD_EXPIRED]       = 1'b0;
-  assign cpl_desc[127:CM_CD_EXPIRED+1] = {(127 - CM_CD_EXPIRED) {1'b0}};
+  wire [CM_BEAT_W-1:0] cpl_desc = cm_cpl_desc(
+      cpl_head[CM_RI_FUNC_LO+:CM_FUNC_W],
+      cpl_head[CM_RR_RID_LO+:CM_RID_W],
+      cpl_head[CM_RR_TAG_LO+:CM_TAG_W],
+      cpl_head[CM_RR_TC_LO+:CM_TC_W],
+      cpl_head[CM_RR_ATTR_LO+:CM_ATTR_W],
+      cpl_head[CPL_STATUS_LO+:CM_CST_W],
+      cpl_head[CM_RR_LA_LO+:CM_LA_W],
+      cpl_head[CM_RR_BC_LO+:CM_BC_W],
+      cpl_len,
+      1'b0
+  );
 
-  assign rxd_txa_valid                 = !cpl_empty;
-  assign rxd_txa_sop                   = !cpl_beat_q;
-  assign rxd_txa_eop                   = cpl_beat_q || (cpl_len == 5'd0);
-  assign rxd_txa_data                  = cpl_beat_q ? {64'b0, cpl_head[128:65]} : cpl_desc;
+  wire [CM_BEAT_W-1:0] cpl_payload = {
+    {(CM_BEAT_W - CM_RB_DATA_W) {1'b0}}, cpl_head[CPL_DATA_LO+:CM_RB_DATA_W]
+  };
+
+  assign rxd_txa_valid = !cpl_empty;
+  assign rxd_txa_sop   = !cpl_beat_q;
+  assign rxd_txa_eop   = cpl_beat_q || (cpl_len == {CM_RD_LEN_W{1'b0}});
+  assign rxd_txa_data  = cpl_beat_q ? cpl_payload : cpl_desc;
 
   // RX_NP_OK
   reg  [CNT_W-1:0] np_total_q;  // accepted and not yet handed on

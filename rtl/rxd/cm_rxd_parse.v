@@ -1,43 +1,45 @@
 // RX beat acceptance, one record per TLP, and translation TLPs into their queue.
+`include "cm_widths.vh"
+
 module cm_rxd_parse (
     input wire clk,
     input wire rst_n,
 
     // RX PORT
-    input  wire         rx_valid,
-    output wire         rx_ready,
-    input  wire         ctl_ready,
-    output wire         rxd_run,
-    input  wire         rx_sop,
-    input  wire         rx_eop,
-    input  wire [127:0] rx_data,
-    input  wire [  5:0] rx_func,
+    input  wire                  rx_valid,
+    output wire                  rx_ready,
+    input  wire                  ctl_ready,
+    output wire                  rxd_run,
+    input  wire                  rx_sop,
+    input  wire                  rx_eop,
+    input  wire [`CM_BEAT_W-1:0] rx_data,
+    input  wire [`CM_FUNC_W-1:0] rx_func,
 
     // FUNCTION STATE
-    input  wire [32:0] ctl_func_ok,
-    output wire [11:0] rxd_time,
+    input  wire [ `CM_NFUNC-1:0] ctl_func_ok,
+    output wire [`CM_TIME_W-1:0] rxd_time,
 
     // NON-POSTED ACCOUNTING
     output wire rxd_np_start,
 
     // TRANSLATION QUEUE
-    output wire         atcq_push,
-    output wire [135:0] atcq_push_data,
-    output wire         atcq_commit,
-    output wire         atcq_rewind,
-    input  wire         atcq_full,
+    output wire                atcq_push,
+    output wire [`CM_AQ_W-1:0] atcq_push_data,
+    output wire                atcq_commit,
+    output wire                atcq_rewind,
+    input  wire                atcq_full,
 
     // RECORD TO THE CHECK STAGE
-    output reg          rec_valid_q,
-    input  wire         rec_take,
-    output reg  [127:0] rec_hdr_q,
-    output reg  [  5:0] rec_func_q,
-    output reg  [ 63:0] rec_data_q,
-    output reg          rec_beats_ok_q,
-    output reg          rec_func_ok_q,
-    output reg          rec_atc_long_q,
-    output reg          rec_prefixed_q,
-    output reg  [ 11:0] rec_time_q
+    output reg                      rec_valid_q,
+    input  wire                     rec_take,
+    output reg  [   `CM_BEAT_W-1:0] rec_hdr_q,
+    output reg  [   `CM_FUNC_W-1:0] rec_func_q,
+    output reg  [`CM_RB_DATA_W-1:0] rec_data_q,
+    output reg                      rec_beats_ok_q,
+    output reg                      rec_func_ok_q,
+    output reg                      rec_atc_long_q,
+    output reg                      rec_prefixed_q,
+    output reg  [             11:0] rec_time_q
 );
 
   // Shared tables define more than one unit uses.
@@ -137,8 +139,8 @@ module cm_rxd_parse (
   assign rxd_np_start = beat && now_np && (rx_sop || pfx_next_q);
 
   // TLP STATE
-  reg  [        127:0] hdr_q;
-  reg  [          5:0] func_q;
+  reg  [CM_BEAT_W-1:0] hdr_q;
+  reg  [CM_FUNC_W-1:0] func_q;
   reg  [CM_TIME_W-1:0] time_q;
   reg  [         63:0] data_q;
   reg  [    CNT_W-1:0] beats_q;  // data beats expected
@@ -183,8 +185,8 @@ module cm_rxd_parse (
   end
 
   // END OF TLP
-  wire [127:0] end_hdr = now_head ? rx_data : hdr_q;
-  wire [5:0] end_func = rx_sop ? rx_func : func_q;
+  wire [CM_BEAT_W-1:0] end_hdr = now_head ? rx_data : hdr_q;
+  wire [CM_FUNC_W-1:0] end_func = rx_sop ? rx_func : func_q;
   wire end_beats_ok = now_head ? (now_beats == {CNT_W{1'b0}}) : (count_next == beats_q);
   wire end_func_ok = (end_func < CM_NFUNC) && ctl_func_ok[end_func];
   wire end_atc = now_head ? now_atc : atc_q;

@@ -1,82 +1,86 @@
 // Register bus issue and answer collection, ending each TLP in one result.
+`include "cm_widths.vh"
+
 module cm_rxd_rb (
     input wire clk,
     input wire rst_n,
 
     // PLAN FROM THE CHECK STAGE
-    input  wire         in_valid,
-    output wire         in_take,
-    input  wire         in_np,
-    input  wire         in_err,
-    input  wire [  2:0] in_err_type,
-    input  wire [  2:0] in_status,
-    input  wire         in_bus,
-    input  wire         in_write,
-    input  wire         in_two,
-    input  wire         in_hrt,
-    input  wire [ 15:0] in_addr,
-    input  wire [  3:0] in_fbe,
-    input  wire [  3:0] in_lbe,
-    input  wire [ 63:0] in_wdata,
-    input  wire [ 61:0] in_info,      // {func, rid, tag, tc, attr, la, bc, len}
-    input  wire [127:0] in_hdr,
-    input  wire [ 11:0] in_time,
+    input  wire                      in_valid,
+    output wire                      in_take,
+    input  wire                      in_np,
+    input  wire                      in_err,
+    input  wire [`CM_ERR_TYPE_W-1:0] in_err_type,
+    input  wire [               2:0] in_status,
+    input  wire                      in_bus,
+    input  wire                      in_write,
+    input  wire                      in_two,
+    input  wire                      in_hrt,
+    input  wire [              15:0] in_addr,
+    input  wire [               3:0] in_fbe,
+    input  wire [               3:0] in_lbe,
+    input  wire [ `CM_RB_DATA_W-1:0] in_wdata,
+    input  wire [      `CM_RI_W-1:0] in_info,
+    input  wire [    `CM_BEAT_W-1:0] in_hdr,
+    input  wire [    `CM_TIME_W-1:0] in_time,
 
     // REGISTER BUS
-    output wire         rb_valid,
-    output wire         rb_write,
-    output wire [  5:0] rb_func,
-    output wire [ 15:0] rb_addr,
-    output wire [ 31:0] rb_wdata,
-    output wire [  3:0] rb_be,
-    input  wire [  7:0] rb_hit_in,
-    input  wire [255:0] rb_rdata_in,
+    output wire                             rb_valid,
+    output wire                             rb_write,
+    output wire [           `CM_FUNC_W-1:0] rb_func,
+    output wire [                     15:0] rb_addr,
+    output wire [                     31:0] rb_wdata,
+    output wire [                      3:0] rb_be,
+    input  wire [         `CM_RB_UNITS-1:0] rb_hit_in,
+    input  wire [`CM_RB_UNITS*`CM_DW_W-1:0] rb_rdata_in,
 
     // ERROR REPORT
-    output reg         rxd_ctl_err_valid,
-    output reg [  5:0] rxd_ctl_err_func,
-    output reg [  2:0] rxd_ctl_err_type,
-    output reg [127:0] rxd_ctl_err_hdr,
+    output reg                      rxd_ctl_err_valid,
+    output reg [    `CM_FUNC_W-1:0] rxd_ctl_err_func,
+    output reg [`CM_ERR_TYPE_W-1:0] rxd_ctl_err_type,
+    output reg [    `CM_BEAT_W-1:0] rxd_ctl_err_hdr,
 
     // RESULT TO THE NON-POSTED QUEUES
-    output reg        res_cpl_valid,
-    output reg        res_hrt_valid,
-    output reg [61:0] res_info_q,
-    output reg [ 2:0] res_status_q,
-    output reg [63:0] res_data_q,
-    output reg [11:0] res_time_q
+    output reg                     res_cpl_valid,
+    output reg                     res_hrt_valid,
+    output reg [     `CM_RI_W-1:0] res_info_q,
+    output reg [              2:0] res_status_q,
+    output reg [`CM_RB_DATA_W-1:0] res_data_q,
+    output reg [   `CM_TIME_W-1:0] res_time_q
 );
 
   // Shared tables define more than one unit uses.
   /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
   `include "cm_tlp.vh"
+  `include "cm_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam INFO_W = 62;
-  localparam UNITS = 8;
+  localparam INFO_W = CM_RI_W;
+  localparam UNITS = CM_RB_UNITS;
 
   // STAGE 2: ISSUE
-  reg               s2_valid;
-  reg               s2_second;
-  reg               s2_np;
-  reg               s2_err;
-  reg  [       2:0] s2_err_type;
-  reg  [       2:0] s2_status;
-  reg               s2_bus;
-  reg               s2_write;
-  reg               s2_two;
-  reg               s2_hrt;
-  reg  [      15:0] s2_addr;
-  reg  [      15:0] s2_addr_next;
-  reg  [       3:0] s2_fbe;
-  reg  [       3:0] s2_lbe;
-  reg  [      63:0] s2_wdata;
-  reg  [INFO_W-1:0] s2_info;
-  reg  [     127:0] s2_hdr;
-  reg  [      11:0] s2_time;
+  reg                      s2_valid;
+  reg                      s2_second;
+  reg                      s2_np;
+  reg                      s2_err;
+  reg  [CM_ERR_TYPE_W-1:0] s2_err_type;
+  reg  [              2:0] s2_status;
+  reg                      s2_bus;
+  reg                      s2_write;
+  reg                      s2_two;
+  reg                      s2_hrt;
+  reg  [             15:0] s2_addr;
+  reg  [             15:0] s2_addr_next;
+  reg  [              3:0] s2_fbe;
+  reg  [              3:0] s2_lbe;
+  reg  [             63:0] s2_wdata;
+  reg  [       INFO_W-1:0] s2_info;
+  reg  [    CM_BEAT_W-1:0] s2_hdr;
+  reg  [    CM_TIME_W-1:0] s2_time;
 
   // A 2-DW access holds the stage for a second bus cycle.
-  wire              s2_hold = s2_valid && s2_bus && s2_two && !s2_second;
+  wire                     s2_hold = s2_valid && s2_bus && s2_two && !s2_second;
 
   assign in_take = !s2_hold;
 
@@ -126,26 +130,26 @@ module cm_rxd_rb (
 
   assign rb_valid = s2_valid && s2_bus;
   assign rb_write = s2_write;
-  assign rb_func  = s2_info[INFO_W-1-:6];
+  assign rb_func  = s2_info[CM_RI_FUNC_LO+:CM_FUNC_W];
   assign rb_addr  = s2_second ? s2_addr_next : s2_addr;
   assign rb_wdata = s2_second ? s2_wdata[63:32] : s2_wdata[31:0];
   assign rb_be    = s2_second ? s2_lbe : s2_fbe;
 
   // STAGE 3: ANSWER
-  reg              s3_valid;
-  reg              s3_last;
-  reg              s3_np;
-  reg              s3_err;
-  reg [       2:0] s3_err_type;
-  reg [       2:0] s3_status;
-  reg              s3_bus;
-  reg              s3_two;
-  reg              s3_hrt;
-  reg [INFO_W-1:0] s3_info;
-  reg [     127:0] s3_hdr;
-  reg [      11:0] s3_time;
-  reg              s3_first_hit;
-  reg [      31:0] s3_first_data;
+  reg                     s3_valid;
+  reg                     s3_last;
+  reg                     s3_np;
+  reg                     s3_err;
+  reg [CM_ERR_TYPE_W-1:0] s3_err_type;
+  reg [              2:0] s3_status;
+  reg                     s3_bus;
+  reg                     s3_two;
+  reg                     s3_hrt;
+  reg [       INFO_W-1:0] s3_info;
+  reg [    CM_BEAT_W-1:0] s3_hdr;
+  reg [    CM_TIME_W-1:0] s3_time;
+  reg                     s3_first_hit;
+  reg [             31:0] s3_first_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,7 +188,7 @@ module cm_rxd_rb (
   always @* begin
     bus_rdata = 32'b0;
     for (u = 0; u < UNITS; u = u + 1) begin
-      bus_rdata = bus_rdata | rb_rdata_in[32*u+:32];
+      bus_rdata = bus_rdata | rb_rdata_in[CM_DW_W*u+:CM_DW_W];
     end
   end
 
@@ -204,35 +208,38 @@ module cm_rxd_rb (
   wire s3_miss = s3_bus && (!bus_hit || (s3_two && !s3_first_hit));
   wire s3_done = s3_valid && s3_last;
   wire end_err = s3_bus ? s3_miss : s3_err;
-  wire [2:0] end_err_type = s3_bus ? CM_ERR_UR : s3_err_type;
+  wire [CM_ERR_TYPE_W-1:0] end_err_type = s3_bus ? CM_ERR_UR : s3_err_type;
   wire [2:0] end_status = s3_bus ? (s3_miss ? CM_CPL_UR : CM_CPL_SC) : s3_status;
-  wire [63:0] end_data = s3_two ? {bus_rdata, s3_first_data} : {32'b0, bus_rdata};
+  wire [CM_RB_DATA_W-1:0] end_data = s3_two ? {bus_rdata, s3_first_data} : {32'b0, bus_rdata};
   wire end_payload = s3_bus && !s3_miss;
 
   // STAGE 4: RESULT
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rxd_ctl_err_valid <= 1'b0;
-      rxd_ctl_err_func  <= 6'b0;
-      rxd_ctl_err_type  <= 3'b0;
-      rxd_ctl_err_hdr   <= 128'b0;
+      rxd_ctl_err_func  <= {CM_FUNC_W{1'b0}};
+      rxd_ctl_err_type  <= {CM_ERR_TYPE_W{1'b0}};
+      rxd_ctl_err_hdr   <= {CM_BEAT_W{1'b0}};
       res_cpl_valid     <= 1'b0;
       res_hrt_valid     <= 1'b0;
       res_info_q        <= {INFO_W{1'b0}};
       res_status_q      <= 3'b0;
-      res_data_q        <= 64'b0;
-      res_time_q        <= 12'b0;
+      res_data_q        <= {CM_RB_DATA_W{1'b0}};
+      res_time_q        <= {CM_TIME_W{1'b0}};
     end else begin
       rxd_ctl_err_valid <= s3_done && end_err;
-      rxd_ctl_err_func  <= s3_info[INFO_W-1-:6];
-      rxd_ctl_err_type  <= end_err_type;
-      rxd_ctl_err_hdr   <= s3_hdr;
-      res_cpl_valid     <= s3_done && s3_np && !s3_hrt;
-      res_hrt_valid     <= s3_done && s3_np && s3_hrt;
-      res_info_q        <= {s3_info[INFO_W-1:5], (end_payload || s3_hrt) ? s3_info[4:0] : 5'd0};
-      res_status_q      <= end_status;
-      res_data_q        <= end_data;
-      res_time_q        <= s3_time;
+      rxd_ctl_err_func <= s3_info[CM_RI_FUNC_LO+:CM_FUNC_W];
+      rxd_ctl_err_type <= end_err_type;
+      rxd_ctl_err_hdr <= s3_hdr;
+      res_cpl_valid <= s3_done && s3_np && !s3_hrt;
+      res_hrt_valid <= s3_done && s3_np && s3_hrt;
+      res_info_q <= {
+        s3_info[INFO_W-1:CM_RD_LEN_W],
+        (end_payload || s3_hrt) ? s3_info[CM_RD_LEN_W-1:0] : {CM_RD_LEN_W{1'b0}}
+      };
+      res_status_q <= end_status;
+      res_data_q <= end_data;
+      res_time_q <= s3_time;
     end
   end
 

@@ -1,29 +1,31 @@
 // Source front end: four noise sources packed into windows for the conditioner.
+`include "cm_widths.vh"
+
 module cm_sfe (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [   3:0] src_bit,
-    input  wire [   3:0] src_valid,
-    input  wire          rb_valid,
-    input  wire          rb_write,
-    input  wire [   5:0] rb_func,
-    input  wire [  15:0] rb_addr,
-    input  wire [  31:0] rb_wdata,
-    input  wire [   3:0] rb_be,
-    output wire          sfe_rb_hit,
-    output wire [  31:0] sfe_rb_rdata,
-    output wire [   3:0] sfe_cnd_blk_valid,
-    output wire [   3:0] sfe_cnd_blk_last,
-    output wire [   7:0] sfe_cnd_blk_slot,
-    output wire [  31:0] sfe_cnd_blk_seq,
-    output wire [2047:0] sfe_cnd_blk_data,
-    input  wire [   3:0] cnd_sfe_blk_take,
-    output wire [  15:0] sfe_cnd_quar,
-    input  wire          cnd_sfe_rel_valid,
-    input  wire [   1:0] cnd_sfe_rel_src,
-    input  wire [   1:0] cnd_sfe_rel_slot,
-    output wire [   7:0] sfe_src_state,
-    output wire          sfe_health_event
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire [             `CM_NSRC-1:0] src_bit,
+    input  wire [             `CM_NSRC-1:0] src_valid,
+    input  wire                             rb_valid,
+    input  wire                             rb_write,
+    input  wire [           `CM_FUNC_W-1:0] rb_func,
+    input  wire [                     15:0] rb_addr,
+    input  wire [                     31:0] rb_wdata,
+    input  wire [                      3:0] rb_be,
+    output wire                             sfe_rb_hit,
+    output wire [                     31:0] sfe_rb_rdata,
+    output wire [             `CM_NSRC-1:0] sfe_cnd_blk_valid,
+    output wire [             `CM_NSRC-1:0] sfe_cnd_blk_last,
+    output wire [  `CM_NSRC*`CM_SLOT_W-1:0] sfe_cnd_blk_slot,
+    output wire [   `CM_NSRC*`CM_SEQ_W-1:0] sfe_cnd_blk_seq,
+    output wire [ `CM_NSRC*`CM_BLOCK_W-1:0] sfe_cnd_blk_data,
+    input  wire [             `CM_NSRC-1:0] cnd_sfe_blk_take,
+    output wire [   `CM_NSRC*`CM_NSLOT-1:0] sfe_cnd_quar,
+    input  wire                             cnd_sfe_rel_valid,
+    input  wire [            `CM_SRC_W-1:0] cnd_sfe_rel_src,
+    input  wire [           `CM_SLOT_W-1:0] cnd_sfe_rel_slot,
+    output wire [`CM_NSRC*`CM_SRC_ST_W-1:0] sfe_src_state,
+    output wire                             sfe_health_event
 );
 
   // Shared tables define more than one unit uses.
@@ -31,14 +33,14 @@ module cm_sfe (
   `include "cm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  wire [ CM_NSRC-1:0] recover;
-  wire [ CM_NSRC-1:0] fill;
-  wire [ CM_NSRC-1:0] state_change;
-  wire [       511:0] stats;
+  wire [CM_NSRC-1:0] recover;
+  wire [CM_NSRC-1:0] fill;
+  wire [CM_NSRC-1:0] state_change;
+  wire [CM_NSRC*CM_NSTATS*CM_WORD_W-1:0] stats;
 
   // FILL STAMP
   // Blocks that turn full in the same cycle share a stamp.
-  reg  [CM_SEQ_W-1:0] seq_q;
+  reg [CM_SEQ_W-1:0] seq_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) seq_q <= {CM_SEQ_W{1'b0}};
@@ -61,17 +63,17 @@ module cm_sfe (
           .seq          (seq_q),
           .blk_valid    (sfe_cnd_blk_valid[source]),
           .blk_last     (sfe_cnd_blk_last[source]),
-          .blk_slot     (sfe_cnd_blk_slot[2*source+:2]),
-          .blk_seq      (sfe_cnd_blk_seq[8*source+:8]),
-          .blk_data     (sfe_cnd_blk_data[512*source+:512]),
-          .quar         (sfe_cnd_quar[4*source+:4]),
+          .blk_slot     (sfe_cnd_blk_slot[CM_SLOT_W*source+:CM_SLOT_W]),
+          .blk_seq      (sfe_cnd_blk_seq[CM_SEQ_W*source+:CM_SEQ_W]),
+          .blk_data     (sfe_cnd_blk_data[CM_BLOCK_W*source+:CM_BLOCK_W]),
+          .quar         (sfe_cnd_quar[CM_NSLOT*source+:CM_NSLOT]),
           .fill         (fill[source]),
-          .state        (sfe_src_state[2*source+:2]),
+          .state        (sfe_src_state[CM_SRC_ST_W*source+:CM_SRC_ST_W]),
           .state_change (state_change[source]),
-          .count_samples(stats[128*source+:32]),
-          .count_fails  (stats[128*source+32+:32]),
-          .count_drops  (stats[128*source+64+:32]),
-          .count_quars  (stats[128*source+96+:32])
+          .count_samples(stats[(CM_NSTATS*source+CM_STAT_SAMPLES)*CM_WORD_W+:CM_WORD_W]),
+          .count_fails  (stats[(CM_NSTATS*source+CM_STAT_FAILS)*CM_WORD_W+:CM_WORD_W]),
+          .count_drops  (stats[(CM_NSTATS*source+CM_STAT_DROPS)*CM_WORD_W+:CM_WORD_W]),
+          .count_quars  (stats[(CM_NSTATS*source+CM_STAT_QUARS)*CM_WORD_W+:CM_WORD_W])
       );
     end
   endgenerate

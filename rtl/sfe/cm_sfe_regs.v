@@ -1,22 +1,24 @@
 // Source front end registers: recover, state, events and statistics.
+`include "cm_widths.vh"
+
 module cm_sfe_regs (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         rb_valid,
-    input  wire         rb_write,
-    input  wire [  5:0] rb_func,
-    input  wire [ 15:0] rb_addr,
+    input wire clk,
+    input wire rst_n,
+    input wire rb_valid,
+    input wire rb_write,
+    input wire [`CM_FUNC_W-1:0] rb_func,
+    input wire [15:0] rb_addr,
     /* verilator lint_off UNUSEDSIGNAL */
     // Every field of these registers sits in byte 0.
-    input  wire [ 31:0] rb_wdata,
-    input  wire [  3:0] rb_be,
+    input wire [31:0] rb_wdata,
+    input wire [3:0] rb_be,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [  7:0] src_state,
-    input  wire [  3:0] state_change,
-    input  wire [511:0] stats,         // 32 bits per counter, counter 4s + r at word 4s + r
-    output wire         sfe_rb_hit,
-    output wire [ 31:0] sfe_rb_rdata,
-    output wire [  3:0] recover
+    input wire [`CM_NSRC*`CM_SRC_ST_W-1:0] src_state,
+    input wire [`CM_NSRC-1:0] state_change,
+    input wire [`CM_NSRC*`CM_NSTATS*`CM_WORD_W-1:0] stats,  // counter r of source s at word 4s + r
+    output wire sfe_rb_hit,
+    output wire [31:0] sfe_rb_rdata,
+    output wire [`CM_NSRC-1:0] recover
 );
 
   // Shared tables define more than one unit uses.
@@ -25,7 +27,7 @@ module cm_sfe_regs (
   `include "cm_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NSTATS = 4 * CM_NSRC;
+  localparam NSTATS = CM_NSTATS * CM_NSRC;
 
   // DECODE
   wire                 func_pf = rb_func == 6'd0;
@@ -45,7 +47,7 @@ module cm_sfe_regs (
     stats_addr = CM_SRC_STATS;
     for (stat_index = 0; stat_index < NSTATS; stat_index = stat_index + 1) begin
       hit_stats[stat_index] = func_pf && (rb_addr == stats_addr);
-      if (hit_stats[stat_index]) stats_data = stats_data | stats[32*stat_index+:32];
+      if (hit_stats[stat_index]) stats_data = stats_data | stats[CM_WORD_W*stat_index+:CM_WORD_W];
       stats_addr = stats_addr + 16'd4;
     end
   end
@@ -73,7 +75,7 @@ module cm_sfe_regs (
 
   always @(*) begin
     read_data = stats_data;
-    if (hit_health || hit_state) read_data = {24'd0, src_state};
+    if (hit_health || hit_state) read_data = {{(32 - CM_NSRC * CM_SRC_ST_W) {1'b0}}, src_state};
     if (hit_event) read_data = {{(32 - CM_NSRC) {1'b0}}, event_q};
   end
 

@@ -1,27 +1,29 @@
 // One noise source: health tests, source state, window packing and block buffers.
+`include "cm_widths.vh"
+
 module cm_sfe_src (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         src_bit,
-    input  wire         src_valid,
-    input  wire         recover,        // one cycle after the SRC_CTRL write
-    input  wire         blk_take,
-    input  wire         rel_valid,      // already filtered to this source
-    input  wire [  1:0] rel_slot,
-    input  wire [  7:0] seq,
-    output wire         blk_valid,
-    output wire         blk_last,
-    output wire [  1:0] blk_slot,
-    output wire [  7:0] blk_seq,
-    output wire [511:0] blk_data,
-    output wire [  3:0] quar,
-    output wire         fill,           // a buffer turns full at this edge
-    output wire [  1:0] state,
-    output wire         state_change,
-    output wire [ 31:0] count_samples,
-    output wire [ 31:0] count_fails,
-    output wire [ 31:0] count_drops,
-    output wire [ 31:0] count_quars
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    src_bit,
+    input  wire                    src_valid,
+    input  wire                    recover,        // one cycle after the SRC_CTRL write
+    input  wire                    blk_take,
+    input  wire                    rel_valid,      // already filtered to this source
+    input  wire [  `CM_SLOT_W-1:0] rel_slot,
+    input  wire [   `CM_SEQ_W-1:0] seq,
+    output wire                    blk_valid,
+    output wire                    blk_last,
+    output wire [  `CM_SLOT_W-1:0] blk_slot,
+    output wire [   `CM_SEQ_W-1:0] blk_seq,
+    output wire [ `CM_BLOCK_W-1:0] blk_data,
+    output wire [   `CM_NSLOT-1:0] quar,
+    output wire                    fill,           // a buffer turns full at this edge
+    output wire [`CM_SRC_ST_W-1:0] state,
+    output wire                    state_change,
+    output wire [  `CM_WORD_W-1:0] count_samples,
+    output wire [  `CM_WORD_W-1:0] count_fails,
+    output wire [  `CM_WORD_W-1:0] count_drops,
+    output wire [  `CM_WORD_W-1:0] count_quars
 );
 
   // Shared tables define more than one unit uses.
@@ -134,20 +136,20 @@ module cm_sfe_src (
   end
 
   // SOURCE STATE
-  reg  [       1:0] state_q;
-  reg  [QUAL_W-1:0] qual_q;
-  reg  [       1:0] state_next;
-  reg  [QUAL_W-1:0] qual_next;
-  reg  [       1:0] shown_q;
+  reg  [CM_SRC_ST_W-1:0] state_q;
+  reg  [     QUAL_W-1:0] qual_q;
+  reg  [CM_SRC_ST_W-1:0] state_next;
+  reg  [     QUAL_W-1:0] qual_next;
+  reg  [CM_SRC_ST_W-1:0] shown_q;
 
   // The recover reaches the state two cycles after the write, so STARTUP is
   // shown from the first cycle after it for register reads and the event.
-  wire [       1:0] state_shown = (recover || s2_recover_q) ? CM_SRC_STARTUP : state_q;
+  wire [CM_SRC_ST_W-1:0] state_shown = (recover || s2_recover_q) ? CM_SRC_STARTUP : state_q;
 
-  wire [       1:0] state_cur = s2_recover_q ? CM_SRC_STARTUP : state_q;
-  wire [QUAL_W-1:0] qual_cur = s2_recover_q ? {QUAL_W{1'b0}} : qual_q;
-  wire              sample = s2_valid_q;
-  wire              fail = s2_valid_q && s2_fail_q;
+  wire [CM_SRC_ST_W-1:0] state_cur = s2_recover_q ? CM_SRC_STARTUP : state_q;
+  wire [     QUAL_W-1:0] qual_cur = s2_recover_q ? {QUAL_W{1'b0}} : qual_q;
+  wire                   sample = s2_valid_q;
+  wire                   fail = s2_valid_q && s2_fail_q;
 
   always @(*) begin
     state_next = state_cur;
@@ -357,17 +359,17 @@ module cm_sfe_src (
   end
 
   // STATISTICS
-  reg [31:0] samples_q;
-  reg [31:0] fails_q;
-  reg [31:0] drops_q;
-  reg [31:0] quars_q;
+  reg [CM_WORD_W-1:0] samples_q;
+  reg [CM_WORD_W-1:0] fails_q;
+  reg [CM_WORD_W-1:0] drops_q;
+  reg [CM_WORD_W-1:0] quars_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      samples_q <= 32'd0;
-      fails_q   <= 32'd0;
-      drops_q   <= 32'd0;
-      quars_q   <= 32'd0;
+      samples_q <= {CM_WORD_W{1'b0}};
+      fails_q   <= {CM_WORD_W{1'b0}};
+      drops_q   <= {CM_WORD_W{1'b0}};
+      quars_q   <= {CM_WORD_W{1'b0}};
     end else begin
       if (sample) samples_q <= samples_q + 1'b1;
       if (fail) fails_q <= fails_q + 1'b1;

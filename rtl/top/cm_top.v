@@ -1,237 +1,245 @@
 // Chamomile-EP top level: one SR-IOV entropy endpoint behind a 128-bit transaction layer.
+`include "cm_widths.vh"
+
 module cm_top (
-    input  wire         clk,
-    input  wire         rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // RX
-    input  wire         rx_valid,
-    output wire         rx_ready,
-    input  wire         rx_sop,
-    input  wire         rx_eop,
-    input  wire [127:0] rx_data,
-    input  wire [  5:0] rx_func,
-    output wire         rx_np_ok,
+    input  wire                       rx_valid,
+    output wire                       rx_ready,
+    input  wire                       rx_sop,
+    input  wire                       rx_eop,
+    input  wire [     `CM_BEAT_W-1:0] rx_data,
+    input  wire [     `CM_FUNC_W-1:0] rx_func,
+    output wire                       rx_np_ok,
     // TX
-    output wire         tx_valid,
-    input  wire         tx_ready,
-    output wire         tx_sop,
-    output wire         tx_eop,
-    output wire [127:0] tx_data,
+    output wire                       tx_valid,
+    input  wire                       tx_ready,
+    output wire                       tx_sop,
+    output wire                       tx_eop,
+    output wire [     `CM_BEAT_W-1:0] tx_data,
     // Credit limits
-    input  wire [  7:0] cred_ph_limit,
-    input  wire [ 11:0] cred_pd_limit,
-    input  wire [  7:0] cred_nph_limit,
-    input  wire [ 11:0] cred_npd_limit,
-    input  wire [  7:0] cred_cplh_limit,
-    input  wire [ 11:0] cred_cpld_limit,
-    input  wire         cred_ph_inf,
-    input  wire         cred_pd_inf,
-    input  wire         cred_nph_inf,
-    input  wire         cred_npd_inf,
-    input  wire         cred_cplh_inf,
-    input  wire         cred_cpld_inf,
+    input  wire [ `CM_CRED_HDR_W-1:0] cred_ph_limit,
+    input  wire [`CM_CRED_DATA_W-1:0] cred_pd_limit,
+    input  wire [ `CM_CRED_HDR_W-1:0] cred_nph_limit,
+    input  wire [`CM_CRED_DATA_W-1:0] cred_npd_limit,
+    input  wire [ `CM_CRED_HDR_W-1:0] cred_cplh_limit,
+    input  wire [`CM_CRED_DATA_W-1:0] cred_cpld_limit,
+    input  wire                       cred_ph_inf,
+    input  wire                       cred_pd_inf,
+    input  wire                       cred_nph_inf,
+    input  wire                       cred_npd_inf,
+    input  wire                       cred_cplh_inf,
+    input  wire                       cred_cpld_inf,
     // Sideband
-    input  wire [ 32:0] flr_req,
-    output wire [ 32:0] flr_done,
-    input  wire [ 32:0] bus_master_en,
-    input  wire [ 32:0] msix_en,
-    input  wire [ 32:0] msix_fmask,
-    input  wire [ 32:0] ats_en,
-    input  wire         vf_enable,
-    input  wire [  5:0] num_vfs,
-    input  wire [ 15:0] pf_rid,
-    input  wire [ 15:0] first_vf_offset,
-    input  wire [ 15:0] vf_stride,
+    input  wire [      `CM_NFUNC-1:0] flr_req,
+    output wire [      `CM_NFUNC-1:0] flr_done,
+    input  wire [      `CM_NFUNC-1:0] bus_master_en,
+    input  wire [      `CM_NFUNC-1:0] msix_en,
+    input  wire [      `CM_NFUNC-1:0] msix_fmask,
+    input  wire [      `CM_NFUNC-1:0] ats_en,
+    input  wire                       vf_enable,
+    input  wire [     `CM_FUNC_W-1:0] num_vfs,
+    input  wire [      `CM_RID_W-1:0] pf_rid,
+    input  wire [               15:0] first_vf_offset,
+    input  wire [               15:0] vf_stride,
     // Error reports
-    output wire         err_valid,
-    input  wire         err_ready,
-    output wire [  5:0] err_func,
-    output wire [  2:0] err_type,
-    output wire         err_hdr_valid,
-    output wire         err_overflow,
-    output wire [127:0] err_hdr,
+    output wire                       err_valid,
+    input  wire                       err_ready,
+    output wire [     `CM_FUNC_W-1:0] err_func,
+    output wire [ `CM_ERR_TYPE_W-1:0] err_type,
+    output wire                       err_hdr_valid,
+    output wire                       err_overflow,
+    output wire [     `CM_BEAT_W-1:0] err_hdr,
     // Noise sources
-    input  wire [  3:0] src_bit,
-    input  wire [  3:0] src_valid
+    input  wire [       `CM_NSRC-1:0] src_bit,
+    input  wire [       `CM_NSRC-1:0] src_valid
 );
 
+  // The shared include files hold more fields than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  `include "cm_tlp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   // RESET
-  wire          rst_sync_n;
+  wire                           rst_sync_n;
 
   // REGISTER BUS
-  wire          rb_valid;
-  wire          rb_write;
-  wire [   5:0] rb_func;
-  wire [  15:0] rb_addr;
-  wire [  31:0] rb_wdata;
-  wire [   3:0] rb_be;
-  wire          ctl_rb_hit;
-  wire [  31:0] ctl_rb_rdata;
-  wire          sfe_rb_hit;
-  wire [  31:0] sfe_rb_rdata;
-  wire          cnd_rb_hit;
-  wire [  31:0] cnd_rb_rdata;
-  wire          pool_rb_hit;
-  wire [  31:0] pool_rb_rdata;
-  wire          hrt_rb_hit;
-  wire [  31:0] hrt_rb_rdata;
-  wire          dma_rb_hit;
-  wire [  31:0] dma_rb_rdata;
-  wire          msix_rb_hit;
-  wire [  31:0] msix_rb_rdata;
-  wire          atc_rb_hit;
-  wire [  31:0] atc_rb_rdata;
+  wire                           rb_valid;
+  wire                           rb_write;
+  wire [          CM_FUNC_W-1:0] rb_func;
+  wire [                   15:0] rb_addr;
+  wire [                   31:0] rb_wdata;
+  wire [                    3:0] rb_be;
+  wire                           ctl_rb_hit;
+  wire [                   31:0] ctl_rb_rdata;
+  wire                           sfe_rb_hit;
+  wire [                   31:0] sfe_rb_rdata;
+  wire                           cnd_rb_hit;
+  wire [                   31:0] cnd_rb_rdata;
+  wire                           pool_rb_hit;
+  wire [                   31:0] pool_rb_rdata;
+  wire                           hrt_rb_hit;
+  wire [                   31:0] hrt_rb_rdata;
+  wire                           dma_rb_hit;
+  wire [                   31:0] dma_rb_rdata;
+  wire                           msix_rb_hit;
+  wire [                   31:0] msix_rb_rdata;
+  wire                           atc_rb_hit;
+  wire [                   31:0] atc_rb_rdata;
 
   // FUNCTION CONTROL
-  wire [ 527:0] ctl_rid;
-  wire [  32:0] ctl_func_ok;
-  wire          ctl_ready;
-  wire [  32:0] ctl_flr_busy;
-  wire [  32:0] hrt_flr_done;
-  wire [  32:0] pool_flr_done;
-  wire [  32:0] dma_flr_done;
-  wire [  32:0] msix_flr_done;
-  wire [  32:0] txa_ctl_pending;
-  wire          rxd_ctl_err_valid;
-  wire [   5:0] rxd_ctl_err_func;
-  wire [   2:0] rxd_ctl_err_type;
-  wire [ 127:0] rxd_ctl_err_hdr;
-  wire          pool_ctl_ded_valid;
-  wire [   5:0] pool_ctl_ded_func;
-  wire          cnd_ctl_kat_fail;
-  wire          atc_ctl_err_valid;
-  wire [   5:0] atc_ctl_err_func;
-  wire [ 127:0] atc_ctl_err_hdr;
-  wire          ctl_msix_err;
+  wire [  CM_NFUNC*CM_RID_W-1:0] ctl_rid;
+  wire [           CM_NFUNC-1:0] ctl_func_ok;
+  wire                           ctl_ready;
+  wire [           CM_NFUNC-1:0] ctl_flr_busy;
+  wire [           CM_NFUNC-1:0] hrt_flr_done;
+  wire [           CM_NFUNC-1:0] pool_flr_done;
+  wire [           CM_NFUNC-1:0] dma_flr_done;
+  wire [           CM_NFUNC-1:0] msix_flr_done;
+  wire [           CM_NFUNC-1:0] txa_ctl_pending;
+  wire                           rxd_ctl_err_valid;
+  wire [          CM_FUNC_W-1:0] rxd_ctl_err_func;
+  wire [      CM_ERR_TYPE_W-1:0] rxd_ctl_err_type;
+  wire [          CM_BEAT_W-1:0] rxd_ctl_err_hdr;
+  wire                           pool_ctl_ded_valid;
+  wire [          CM_FUNC_W-1:0] pool_ctl_ded_func;
+  wire                           cnd_ctl_kat_fail;
+  wire                           atc_ctl_err_valid;
+  wire [          CM_FUNC_W-1:0] atc_ctl_err_func;
+  wire [          CM_BEAT_W-1:0] atc_ctl_err_hdr;
+  wire                           ctl_msix_err;
 
   // ENTROPY PATH
-  wire [   3:0] sfe_cnd_blk_valid;
-  wire [   3:0] sfe_cnd_blk_last;
-  wire [   7:0] sfe_cnd_blk_slot;
-  wire [  31:0] sfe_cnd_blk_seq;
-  wire [2047:0] sfe_cnd_blk_data;
-  wire [   3:0] cnd_sfe_blk_take;
-  wire [  15:0] sfe_cnd_quar;
-  wire          cnd_sfe_rel_valid;
-  wire [   1:0] cnd_sfe_rel_src;
-  wire [   1:0] cnd_sfe_rel_slot;
-  wire [   7:0] sfe_src_state;
-  wire          sfe_health_event;
-  wire          cnd_pool_valid;
-  wire          pool_cnd_ready;
-  wire [ 255:0] cnd_pool_digest;
-  wire [   1:0] cnd_pool_src;
-  wire          cnd_kat_ok;
+  wire [            CM_NSRC-1:0] sfe_cnd_blk_valid;
+  wire [            CM_NSRC-1:0] sfe_cnd_blk_last;
+  wire [  CM_NSRC*CM_SLOT_W-1:0] sfe_cnd_blk_slot;
+  wire [   CM_NSRC*CM_SEQ_W-1:0] sfe_cnd_blk_seq;
+  wire [ CM_NSRC*CM_BLOCK_W-1:0] sfe_cnd_blk_data;
+  wire [            CM_NSRC-1:0] cnd_sfe_blk_take;
+  wire [   CM_NSRC*CM_NSLOT-1:0] sfe_cnd_quar;
+  wire                           cnd_sfe_rel_valid;
+  wire [           CM_SRC_W-1:0] cnd_sfe_rel_src;
+  wire [          CM_SLOT_W-1:0] cnd_sfe_rel_slot;
+  wire [CM_NSRC*CM_SRC_ST_W-1:0] sfe_src_state;
+  wire                           sfe_health_event;
+  wire                           cnd_pool_valid;
+  wire                           pool_cnd_ready;
+  wire [        CM_DIGEST_W-1:0] cnd_pool_digest;
+  wire [           CM_SRC_W-1:0] cnd_pool_src;
+  wire                           cnd_kat_ok;
 
   // HELD READS
-  wire [  11:0] rxd_time;
-  wire          rxd_hrt_valid;
-  wire          hrt_rxd_ready;
-  wire [   5:0] rxd_hrt_func;
-  wire [  15:0] rxd_hrt_rid;
-  wire [   9:0] rxd_hrt_tag;
-  wire [   2:0] rxd_hrt_tc;
-  wire [   2:0] rxd_hrt_attr;
-  wire [   4:0] rxd_hrt_len;
-  wire [   6:0] rxd_hrt_la;
-  wire [  11:0] rxd_hrt_bc;
-  wire [  11:0] rxd_hrt_arrival;
-  wire          hrt_pool_req_valid;
-  wire          pool_hrt_req_ready;
-  wire [   5:0] hrt_pool_req_func;
-  wire [   3:0] hrt_pool_req_words;
-  wire          pool_hrt_gnt_valid;
-  wire [   3:0] pool_hrt_gnt_words;
-  wire          pool_hrt_gnt_blocked;
-  wire          pool_hrt_word_valid;
-  wire [  31:0] pool_hrt_word_data;
-  wire          pool_hrt_word_bad;
-  wire [  32:0] pool_hrt_nonempty;
-  wire [ 329:0] pool_hrt_level;
-  wire [  32:0] hrt_pool_wait;
-  wire [  32:0] hrt_pool_claim;
-  wire          hrt_pool_act_valid;
-  wire [   5:0] hrt_pool_act_func;
+  wire [          CM_TIME_W-1:0] rxd_time;
+  wire                           rxd_hrt_valid;
+  wire                           hrt_rxd_ready;
+  wire [          CM_FUNC_W-1:0] rxd_hrt_func;
+  wire [           CM_RID_W-1:0] rxd_hrt_rid;
+  wire [           CM_TAG_W-1:0] rxd_hrt_tag;
+  wire [            CM_TC_W-1:0] rxd_hrt_tc;
+  wire [          CM_ATTR_W-1:0] rxd_hrt_attr;
+  wire [        CM_RD_LEN_W-1:0] rxd_hrt_len;
+  wire [            CM_LA_W-1:0] rxd_hrt_la;
+  wire [            CM_BC_W-1:0] rxd_hrt_bc;
+  wire [          CM_TIME_W-1:0] rxd_hrt_arrival;
+  wire                           hrt_pool_req_valid;
+  wire                           pool_hrt_req_ready;
+  wire [          CM_FUNC_W-1:0] hrt_pool_req_func;
+  wire [                    3:0] hrt_pool_req_words;
+  wire                           pool_hrt_gnt_valid;
+  wire [                    3:0] pool_hrt_gnt_words;
+  wire                           pool_hrt_gnt_blocked;
+  wire                           pool_hrt_word_valid;
+  wire [          CM_WORD_W-1:0] pool_hrt_word_data;
+  wire                           pool_hrt_word_bad;
+  wire [           CM_NFUNC-1:0] pool_hrt_nonempty;
+  wire [CM_NFUNC*CM_LEVEL_W-1:0] pool_hrt_level;
+  wire [           CM_NFUNC-1:0] hrt_pool_wait;
+  wire [           CM_NFUNC-1:0] hrt_pool_claim;
+  wire                           hrt_pool_act_valid;
+  wire [          CM_FUNC_W-1:0] hrt_pool_act_func;
 
   // RINGS
-  wire          dma_pool_req_valid;
-  wire          pool_dma_req_ready;
-  wire [   5:0] dma_pool_req_func;
-  wire          pool_dma_gnt_valid;
-  wire          pool_dma_gnt_ok;
-  wire          pool_dma_word_valid;
-  wire [  31:0] pool_dma_word_data;
-  wire          pool_dma_word_bad;
-  wire [  32:0] pool_dma_avail;
-  wire [  32:0] dma_pool_ring_on;
-  wire          dma_msix_valid;
-  wire [   5:0] dma_msix_func;
-  wire          dma_msix_vec;
+  wire                           dma_pool_req_valid;
+  wire                           pool_dma_req_ready;
+  wire [          CM_FUNC_W-1:0] dma_pool_req_func;
+  wire                           pool_dma_gnt_valid;
+  wire                           pool_dma_gnt_ok;
+  wire                           pool_dma_word_valid;
+  wire [          CM_WORD_W-1:0] pool_dma_word_data;
+  wire                           pool_dma_word_bad;
+  wire [           CM_NFUNC-1:0] pool_dma_avail;
+  wire [           CM_NFUNC-1:0] dma_pool_ring_on;
+  wire                           dma_msix_valid;
+  wire [          CM_FUNC_W-1:0] dma_msix_func;
+  wire                           dma_msix_vec;
 
   // TRANSLATION
   // Both the ring engine and the cache see ATS enable through this one
   // register, so a fall reaches them in the same cycle.
-  reg  [  32:0] ats_en_q;
-  wire          rxd_atc_valid;
-  wire          atc_rxd_ready;
-  wire          rxd_atc_sop;
-  wire          rxd_atc_eop;
-  wire [ 127:0] rxd_atc_data;
-  wire [   5:0] rxd_atc_func;
-  wire          dma_atc_lk_valid;
-  wire          atc_dma_lk_ready;
-  wire [   1:0] dma_atc_lk_kind;
-  wire [   5:0] dma_atc_lk_func;
-  wire [  51:0] dma_atc_lk_page;
-  wire          atc_dma_an_valid;
-  wire          atc_dma_an_hit;
-  wire          atc_dma_an_untr;
-  wire [  51:0] atc_dma_an_addr;
-  wire [   7:0] atc_dma_an_seq;
-  wire [  32:0] atc_dma_fill;
-  wire [  32:0] atc_dma_clear;
-  wire          atc_dma_stop_valid;
-  wire [   5:0] atc_dma_stop_func;
-  wire [   2:0] atc_dma_stop_cause;
-  wire [  51:0] atc_dma_stop_page;
-  wire [  32:0] dma_atc_ring_on;
-  wire [   7:0] dma_atc_oldest;
+  reg  [           CM_NFUNC-1:0] ats_en_q;
+  wire                           rxd_atc_valid;
+  wire                           atc_rxd_ready;
+  wire                           rxd_atc_sop;
+  wire                           rxd_atc_eop;
+  wire [          CM_BEAT_W-1:0] rxd_atc_data;
+  wire [          CM_FUNC_W-1:0] rxd_atc_func;
+  wire                           dma_atc_lk_valid;
+  wire                           atc_dma_lk_ready;
+  wire [                    1:0] dma_atc_lk_kind;
+  wire [          CM_FUNC_W-1:0] dma_atc_lk_func;
+  wire [          CM_PAGE_W-1:0] dma_atc_lk_page;
+  wire                           atc_dma_an_valid;
+  wire                           atc_dma_an_hit;
+  wire                           atc_dma_an_untr;
+  wire [          CM_PAGE_W-1:0] atc_dma_an_addr;
+  wire [          CM_WSEQ_W-1:0] atc_dma_an_seq;
+  wire [           CM_NFUNC-1:0] atc_dma_fill;
+  wire [           CM_NFUNC-1:0] atc_dma_clear;
+  wire                           atc_dma_stop_valid;
+  wire [          CM_FUNC_W-1:0] atc_dma_stop_func;
+  wire [                    2:0] atc_dma_stop_cause;
+  wire [          CM_PAGE_W-1:0] atc_dma_stop_page;
+  wire [           CM_NFUNC-1:0] dma_atc_ring_on;
+  wire [          CM_WSEQ_W-1:0] dma_atc_oldest;
 
   // TX PRODUCERS
-  wire          rxd_txa_valid;
-  wire          txa_rxd_ready;
-  wire          rxd_txa_sop;
-  wire          rxd_txa_eop;
-  wire [ 127:0] rxd_txa_data;
-  wire          hrt_txa_valid;
-  wire          txa_hrt_ready;
-  wire          hrt_txa_sop;
-  wire          hrt_txa_eop;
-  wire [ 127:0] hrt_txa_data;
-  wire          hrt_txa_exp_valid;
-  wire          txa_hrt_exp_ready;
-  wire          hrt_txa_exp_sop;
-  wire          hrt_txa_exp_eop;
-  wire [ 127:0] hrt_txa_exp_data;
-  wire          dma_txa_valid;
-  wire          txa_dma_ready;
-  wire          dma_txa_sop;
-  wire          dma_txa_eop;
-  wire [ 127:0] dma_txa_data;
-  wire          msix_txa_valid;
-  wire          txa_msix_ready;
-  wire          msix_txa_sop;
-  wire          msix_txa_eop;
-  wire [ 127:0] msix_txa_data;
-  wire          atc_txa_inv_valid;
-  wire          txa_atc_inv_ready;
-  wire          atc_txa_inv_sop;
-  wire          atc_txa_inv_eop;
-  wire [ 127:0] atc_txa_inv_data;
-  wire          atc_txa_req_valid;
-  wire          txa_atc_req_ready;
-  wire          atc_txa_req_sop;
-  wire          atc_txa_req_eop;
-  wire [ 127:0] atc_txa_req_data;
+  wire                           rxd_txa_valid;
+  wire                           txa_rxd_ready;
+  wire                           rxd_txa_sop;
+  wire                           rxd_txa_eop;
+  wire [          CM_BEAT_W-1:0] rxd_txa_data;
+  wire                           hrt_txa_valid;
+  wire                           txa_hrt_ready;
+  wire                           hrt_txa_sop;
+  wire                           hrt_txa_eop;
+  wire [          CM_BEAT_W-1:0] hrt_txa_data;
+  wire                           hrt_txa_exp_valid;
+  wire                           txa_hrt_exp_ready;
+  wire                           hrt_txa_exp_sop;
+  wire                           hrt_txa_exp_eop;
+  wire [          CM_BEAT_W-1:0] hrt_txa_exp_data;
+  wire                           dma_txa_valid;
+  wire                           txa_dma_ready;
+  wire                           dma_txa_sop;
+  wire                           dma_txa_eop;
+  wire [          CM_BEAT_W-1:0] dma_txa_data;
+  wire                           msix_txa_valid;
+  wire                           txa_msix_ready;
+  wire                           msix_txa_sop;
+  wire                           msix_txa_eop;
+  wire [          CM_BEAT_W-1:0] msix_txa_data;
+  wire                           atc_txa_inv_valid;
+  wire                           txa_atc_inv_ready;
+  wire                           atc_txa_inv_sop;
+  wire                           atc_txa_inv_eop;
+  wire [          CM_BEAT_W-1:0] atc_txa_inv_data;
+  wire                           atc_txa_req_valid;
+  wire                           txa_atc_req_ready;
+  wire                           atc_txa_req_sop;
+  wire                           atc_txa_req_eop;
+  wire [          CM_BEAT_W-1:0] atc_txa_req_data;
 
   cm_rst_sync u_rst_sync (
       .clk(clk),

@@ -1,81 +1,83 @@
 // TX arbiter: builds every TLP header and merges the four producer ports onto TX.
+`include "cm_widths.vh"
+
 module cm_txa (
     input wire clk,
     input wire rst_n,
 
     // TX
-    output wire         tx_valid,
-    input  wire         tx_ready,
-    output wire         tx_sop,
-    output wire         tx_eop,
-    output wire [127:0] tx_data,
+    output wire                  tx_valid,
+    input  wire                  tx_ready,
+    output wire                  tx_sop,
+    output wire                  tx_eop,
+    output wire [`CM_BEAT_W-1:0] tx_data,
 
     // CREDIT LIMITS
-    input wire [ 7:0] cred_ph_limit,
-    input wire [11:0] cred_pd_limit,
-    input wire [ 7:0] cred_nph_limit,
-    input wire [11:0] cred_npd_limit,
-    input wire [ 7:0] cred_cplh_limit,
-    input wire [11:0] cred_cpld_limit,
-    input wire        cred_ph_inf,
-    input wire        cred_pd_inf,
-    input wire        cred_nph_inf,
-    input wire        cred_npd_inf,
-    input wire        cred_cplh_inf,
-    input wire        cred_cpld_inf,
+    input wire [ `CM_CRED_HDR_W-1:0] cred_ph_limit,
+    input wire [`CM_CRED_DATA_W-1:0] cred_pd_limit,
+    input wire [ `CM_CRED_HDR_W-1:0] cred_nph_limit,
+    input wire [`CM_CRED_DATA_W-1:0] cred_npd_limit,
+    input wire [ `CM_CRED_HDR_W-1:0] cred_cplh_limit,
+    input wire [`CM_CRED_DATA_W-1:0] cred_cpld_limit,
+    input wire                       cred_ph_inf,
+    input wire                       cred_pd_inf,
+    input wire                       cred_nph_inf,
+    input wire                       cred_npd_inf,
+    input wire                       cred_cplh_inf,
+    input wire                       cred_cpld_inf,
 
     // REGISTER COMPLETIONS
-    input  wire         rxd_txa_valid,
-    output wire         txa_rxd_ready,
-    input  wire         rxd_txa_sop,
-    input  wire         rxd_txa_eop,
-    input  wire [127:0] rxd_txa_data,
+    input  wire                  rxd_txa_valid,
+    output wire                  txa_rxd_ready,
+    input  wire                  rxd_txa_sop,
+    input  wire                  rxd_txa_eop,
+    input  wire [`CM_BEAT_W-1:0] rxd_txa_data,
 
     // ENTROPY COMPLETIONS
-    input  wire         hrt_txa_valid,
-    output wire         txa_hrt_ready,
-    input  wire         hrt_txa_sop,
-    input  wire         hrt_txa_eop,
-    input  wire [127:0] hrt_txa_data,
+    input  wire                  hrt_txa_valid,
+    output wire                  txa_hrt_ready,
+    input  wire                  hrt_txa_sop,
+    input  wire                  hrt_txa_eop,
+    input  wire [`CM_BEAT_W-1:0] hrt_txa_data,
 
     // EXPIRED ENTROPY COMPLETIONS
-    input  wire         hrt_txa_exp_valid,
-    output wire         txa_hrt_exp_ready,
-    input  wire         hrt_txa_exp_sop,
-    input  wire         hrt_txa_exp_eop,
-    input  wire [127:0] hrt_txa_exp_data,
+    input  wire                  hrt_txa_exp_valid,
+    output wire                  txa_hrt_exp_ready,
+    input  wire                  hrt_txa_exp_sop,
+    input  wire                  hrt_txa_exp_eop,
+    input  wire [`CM_BEAT_W-1:0] hrt_txa_exp_data,
 
     // RING WRITES
-    input  wire         dma_txa_valid,
-    output wire         txa_dma_ready,
-    input  wire         dma_txa_sop,
-    input  wire         dma_txa_eop,
-    input  wire [127:0] dma_txa_data,
+    input  wire                  dma_txa_valid,
+    output wire                  txa_dma_ready,
+    input  wire                  dma_txa_sop,
+    input  wire                  dma_txa_eop,
+    input  wire [`CM_BEAT_W-1:0] dma_txa_data,
 
     // MSI-X MESSAGES
-    input  wire         msix_txa_valid,
-    output wire         txa_msix_ready,
-    input  wire         msix_txa_sop,
-    input  wire         msix_txa_eop,
-    input  wire [127:0] msix_txa_data,
+    input  wire                  msix_txa_valid,
+    output wire                  txa_msix_ready,
+    input  wire                  msix_txa_sop,
+    input  wire                  msix_txa_eop,
+    input  wire [`CM_BEAT_W-1:0] msix_txa_data,
 
     // INVALIDATE COMPLETIONS
-    input  wire         atc_txa_inv_valid,
-    output wire         txa_atc_inv_ready,
-    input  wire         atc_txa_inv_sop,
-    input  wire         atc_txa_inv_eop,
-    input  wire [127:0] atc_txa_inv_data,
+    input  wire                  atc_txa_inv_valid,
+    output wire                  txa_atc_inv_ready,
+    input  wire                  atc_txa_inv_sop,
+    input  wire                  atc_txa_inv_eop,
+    input  wire [`CM_BEAT_W-1:0] atc_txa_inv_data,
 
     // TRANSLATION REQUESTS
-    input  wire         atc_txa_req_valid,
-    output wire         txa_atc_req_ready,
-    input  wire         atc_txa_req_sop,
-    input  wire         atc_txa_req_eop,
-    input  wire [127:0] atc_txa_req_data,
+    input  wire                  atc_txa_req_valid,
+    output wire                  txa_atc_req_ready,
+    input  wire                  atc_txa_req_sop,
+    input  wire                  atc_txa_req_eop,
+    input  wire [`CM_BEAT_W-1:0] atc_txa_req_data,
 
     // FUNCTION CONTROL
-    input  wire [527:0] ctl_rid,
-    output wire [ 32:0] txa_ctl_pending
+    input wire [`CM_NFUNC*`CM_RID_W-1:0] ctl_rid,
+    output wire [`CM_NFUNC-1:0] txa_ctl_pending
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -84,7 +86,7 @@ module cm_txa (
   `include "cm_tlp.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam PORTS = 5;
+  localparam PORTS = CM_TXA_PORTS;
   localparam RXD = 0;
   localparam HRT = 1;
   localparam EXP = 2;
@@ -97,16 +99,16 @@ module cm_txa (
 
   localparam BUF_DEPTH = 8;
   localparam BUF_AW = 3;
-  localparam SNAP_W = 8;
+  localparam SNAP_W = CM_SNAP_W;
   localparam PEND_W = 6;  // TLPs of one function held, at most 48
   localparam OUT_W = CM_FUNC_W + 2 + CM_BEAT_W;
 
   // POSTED MERGE
-  wire         pst_valid;
-  wire         pst_ready;
-  wire         pst_sop;
-  wire         pst_eop;
-  wire [127:0] pst_data;
+  wire                 pst_valid;
+  wire                 pst_ready;
+  wire                 pst_sop;
+  wire                 pst_eop;
+  wire [CM_BEAT_W-1:0] pst_data;
 
   cm_txa_pmux u_pmux (
       .clk(clk),
@@ -136,17 +138,17 @@ module cm_txa (
 
   assign {txa_atc_req_ready, pst_ready, txa_hrt_exp_ready, txa_hrt_ready, txa_rxd_ready} = in_ready;
 
-  wire [ PORTS-1:0] in_first = in_valid & in_ready & in_sop;
+  wire [        PORTS-1:0] in_first = in_valid & in_ready & in_sop;
 
   // POSTED COUNTS
   // A register completion keeps the number of posted TLPs taken up to its
   // own first beat and waits until as many have been granted.
-  reg  [SNAP_W-1:0] posted_in_q;
-  reg  [SNAP_W-1:0] posted_out_q;
-  wire [SNAP_W-1:0] posted_in_now = posted_in_q + {{(SNAP_W - 1) {1'b0}}, in_first[PST]};
+  reg  [       SNAP_W-1:0] posted_in_q;
+  reg  [       SNAP_W-1:0] posted_out_q;
+  wire [       SNAP_W-1:0] posted_in_now = posted_in_q + {{(SNAP_W - 1) {1'b0}}, in_first[PST]};
 
-  wire              grant;
-  wire [       2:0] grant_port;
+  wire                     grant;
+  wire [CM_TXA_PORT_W-1:0] grant_port;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,7 +165,7 @@ module cm_txa (
   // PORTS
   wire [          PORTS-1:0] head_valid;
   wire [PORTS*CM_FUNC_W-1:0] head_func;
-  wire [        PORTS*9-1:0] head_need;
+  wire [PORTS*CM_NEED_W-1:0] head_need;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the register completions wait on the posted count.
   wire [   PORTS*SNAP_W-1:0] head_snap;
@@ -195,7 +197,7 @@ module cm_txa (
           .ctl_rid(ctl_rid),
           .head_valid(head_valid[p]),
           .head_func(head_func[p*CM_FUNC_W+:CM_FUNC_W]),
-          .head_need(head_need[p*9+:9]),
+          .head_need(head_need[p*CM_NEED_W+:CM_NEED_W]),
           .head_snap(head_snap[p*SNAP_W+:SNAP_W]),
           .any_expired(any_expired[p]),
           .head_take(head_take[p]),
@@ -212,7 +214,7 @@ module cm_txa (
 
   // CREDITS
   wire [PORTS-1:0] cred_ok;
-  wire [      8:0] grant_need = head_need[grant_port*9+:9];
+  wire [CM_NEED_W-1:0] grant_need = head_need[grant_port*CM_NEED_W+:CM_NEED_W];
 
   cm_txa_cred #(
       .CANDIDATES(3)
@@ -223,7 +225,7 @@ module cm_txa (
       .data_limit(cred_cpld_limit),
       .hdr_inf(cred_cplh_inf),
       .data_inf(cred_cpld_inf),
-      .need(head_need[EXP*9+8:RXD*9]),
+      .need(head_need[EXP*CM_NEED_W+CM_NEED_W-1:RXD*CM_NEED_W]),
       .ok(cred_ok[EXP:RXD]),
       .take(head_take[RXD] || head_take[HRT] || head_take[EXP]),
       .take_need(grant_need)
@@ -238,7 +240,7 @@ module cm_txa (
       .data_limit(cred_pd_limit),
       .hdr_inf(cred_ph_inf),
       .data_inf(cred_pd_inf),
-      .need(head_need[PST*9+:9]),
+      .need(head_need[PST*CM_NEED_W+:CM_NEED_W]),
       .ok(cred_ok[PST]),
       .take(head_take[PST]),
       .take_need(grant_need)
@@ -253,7 +255,7 @@ module cm_txa (
       .data_limit(cred_npd_limit),
       .hdr_inf(cred_nph_inf),
       .data_inf(cred_npd_inf),
-      .need(head_need[REQ*9+:9]),
+      .need(head_need[REQ*CM_NEED_W+:CM_NEED_W]),
       .ok(cred_ok[REQ]),
       .take(head_take[REQ]),
       .take_need(grant_need)
@@ -273,10 +275,10 @@ module cm_txa (
   // head was already taken and its credits counted, so nothing is undone.
   reg cur_active_q;
   reg cur_started_q;
-  reg [2:0] cur_port_q;
+  reg [CM_TXA_PORT_W-1:0] cur_port_q;
   reg [CM_FUNC_W-1:0] cur_func_q;
   reg parked_q;
-  reg [2:0] parked_port_q;
+  reg [CM_TXA_PORT_W-1:0] parked_port_q;
   reg [CM_FUNC_W-1:0] parked_func_q;
   wire out_full;
   wire cur_beat_valid = beat_valid[cur_port_q];
@@ -307,10 +309,10 @@ module cm_txa (
     if (!rst_n) begin
       cur_active_q  <= 1'b0;
       cur_started_q <= 1'b0;
-      cur_port_q    <= 3'd0;
+      cur_port_q    <= {CM_TXA_PORT_W{1'b0}};
       cur_func_q    <= {CM_FUNC_W{1'b0}};
       parked_q      <= 1'b0;
-      parked_port_q <= 3'd0;
+      parked_port_q <= {CM_TXA_PORT_W{1'b0}};
       parked_func_q <= {CM_FUNC_W{1'b0}};
     end else begin
       if (grant) begin

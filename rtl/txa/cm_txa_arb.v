@@ -1,17 +1,24 @@
 // Grant of the next TLP: expired completions first, then round robin.
+`include "cm_widths.vh"
+
 module cm_txa_arb (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire [4:0] ready,        // head TLP whole, covered and in order
-    input  wire [4:0] expired,      // port holds an expired completion
-    input  wire       open,         // the TX stream can take a new TLP
-    input  wire       open_urgent,  // the granted TLP has not started
-    input  wire [2:0] open_port,    // port of that TLP
-    output wire       grant,
-    output reg  [2:0] grant_port
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire [ `CM_TXA_PORTS-1:0] ready,        // head TLP whole, covered and in order
+    input  wire [ `CM_TXA_PORTS-1:0] expired,      // port holds an expired completion
+    input  wire                      open,         // the TX stream can take a new TLP
+    input  wire                      open_urgent,  // the granted TLP has not started
+    input  wire [`CM_TXA_PORT_W-1:0] open_port,    // port of that TLP
+    output wire                      grant,
+    output reg  [`CM_TXA_PORT_W-1:0] grant_port
 );
 
-  localparam PORTS = 5;
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include file holds more fields than one module uses.
+  `include "cm_tlp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PORTS = CM_TXA_PORTS;
   localparam EXP = 2;  // expired lane of the held-read tracker
 
   // Ports 0 to 2 (rxd, hrt, hrt_exp) share completion credits.
@@ -22,10 +29,10 @@ module cm_txa_arb (
   // later, so the set seen in the next cycle is stale for both. A winner that
   // shares either with the last grant waits a cycle instead of being skipped,
   // which keeps the rotation fair. Only 1-beat TLPs see the bubble.
-  reg [PORTS-1:0] ready_q;
-  reg             last_valid_q;
-  reg [      2:0] last_port_q;
-  reg [      2:0] rr_q;
+  reg [        PORTS-1:0] ready_q;
+  reg                     last_valid_q;
+  reg [CM_TXA_PORT_W-1:0] last_port_q;
+  reg [CM_TXA_PORT_W-1:0] rr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,7 +52,7 @@ module cm_txa_arb (
   wire any_urgent = (urgent != {PORTS{1'b0}}) || ready_q[EXP];
   reg found;
   reg [3:0] sum;
-  reg [2:0] index;
+  reg [CM_TXA_PORT_W-1:0] index;
   integer step;
 
   always @(*) begin
@@ -75,8 +82,8 @@ module cm_txa_arb (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_valid_q <= 1'b0;
-      last_port_q  <= 3'd0;
-      rr_q         <= 3'd0;
+      last_port_q  <= {CM_TXA_PORT_W{1'b0}};
+      rr_q         <= {CM_TXA_PORT_W{1'b0}};
     end else begin
       last_valid_q <= grant;
       if (grant) begin

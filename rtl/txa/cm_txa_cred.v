@@ -1,21 +1,28 @@
 // Consumed credit counts of one flow-control type checked against its limits.
+`include "cm_widths.vh"
+
 module cm_txa_cred #(
     parameter CANDIDATES = 1
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire [             7:0] hdr_limit,
-    input  wire [            11:0] data_limit,
-    input  wire                    hdr_inf,
-    input  wire                    data_inf,
-    input  wire [CANDIDATES*9-1:0] need,        // data credits of each head TLP
-    output wire [  CANDIDATES-1:0] ok,
-    input  wire                    take,        // one TLP of this type granted
-    input  wire [             8:0] take_need
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire [       `CM_CRED_HDR_W-1:0] hdr_limit,
+    input  wire [      `CM_CRED_DATA_W-1:0] data_limit,
+    input  wire                             hdr_inf,
+    input  wire                             data_inf,
+    input  wire [CANDIDATES*`CM_NEED_W-1:0] need,        // data credits of each head TLP
+    output wire [           CANDIDATES-1:0] ok,
+    input  wire                             take,        // one TLP of this type granted
+    input  wire [           `CM_NEED_W-1:0] take_need
 );
 
-  localparam HDR_W = 8;
-  localparam DATA_W = 12;
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include file holds more fields than one module uses.
+  `include "cm_tlp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam HDR_W = CM_CRED_HDR_W;
+  localparam DATA_W = CM_CRED_DATA_W;
 
   // LIMITS AND CONSUMED COUNTS
   // Limits are registered once; a late limit only delays a start, because
@@ -55,7 +62,7 @@ module cm_txa_cred #(
   genvar c;
   generate
     for (c = 0; c < CANDIDATES; c = c + 1) begin : g_cand
-      wire [DATA_W-1:0] data_left = data_limit_q - data_used_q - {3'd0, need[c*9+:9]};
+      wire [DATA_W-1:0] data_left = data_limit_q - data_used_q - {{(DATA_W - CM_NEED_W) {1'b0}}, need[c*CM_NEED_W+:CM_NEED_W]};
       wire              data_ok = data_inf_q || !data_left[DATA_W-1] ||
                                   (data_left == {1'b1, {(DATA_W - 1) {1'b0}}});
 

@@ -1,13 +1,15 @@
 // TLP header beat and credit need built from a producer descriptor.
+`include "cm_widths.vh"
+
 module cm_txa_hdr #(
     parameter KIND = 0  // 0 completion, 1 posted, 2 translation request
 ) (
-    input  wire [127:0] desc,
-    input  wire [527:0] ctl_rid,
-    output reg  [127:0] header,
-    output wire [  5:0] func,
-    output reg  [  8:0] data_need,  // data credits, 4 DW each
-    output wire         expired
+    input  wire [         `CM_BEAT_W-1:0] desc,
+    input  wire [`CM_NFUNC*`CM_RID_W-1:0] ctl_rid,
+    output reg  [         `CM_BEAT_W-1:0] header,
+    output wire [         `CM_FUNC_W-1:0] func,
+    output reg  [         `CM_NEED_W-1:0] data_need,
+    output wire                           expired
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -38,50 +40,50 @@ module cm_txa_hdr #(
   end
 
   // COMPLETION FIELDS
-  wire [15:0] cd_rid = desc[CM_CD_RID_LO+:16];
-  wire [ 9:0] cd_tag = desc[CM_CD_TAG_LO+:10];
-  wire [ 2:0] cd_tc = desc[CM_CD_TC_LO+:3];
-  wire [ 2:0] cd_attr = desc[CM_CD_ATTR_LO+:3];
-  wire [ 2:0] cd_status = desc[CM_CD_STATUS_LO+:3];
-  wire [ 6:0] cd_la = desc[CM_CD_LA_LO+:7];
-  wire [11:0] cd_bc = desc[CM_CD_BC_LO+:12];
-  wire [ 4:0] cd_len = desc[CM_CD_LEN_LO+:5];
+  wire [   CM_RID_W-1:0] cd_rid = desc[CM_CD_RID_LO+:CM_RID_W];
+  wire [   CM_TAG_W-1:0] cd_tag = desc[CM_CD_TAG_LO+:CM_TAG_W];
+  wire [    CM_TC_W-1:0] cd_tc = desc[CM_CD_TC_LO+:CM_TC_W];
+  wire [  CM_ATTR_W-1:0] cd_attr = desc[CM_CD_ATTR_LO+:CM_ATTR_W];
+  wire [   CM_CST_W-1:0] cd_status = desc[CM_CD_STATUS_LO+:CM_CST_W];
+  wire [    CM_LA_W-1:0] cd_la = desc[CM_CD_LA_LO+:CM_LA_W];
+  wire [    CM_BC_W-1:0] cd_bc = desc[CM_CD_BC_LO+:CM_BC_W];
+  wire [CM_RD_LEN_W-1:0] cd_len = desc[CM_CD_LEN_LO+:CM_RD_LEN_W];
 
   // POSTED FIELDS
-  wire        pd_msg = desc[CM_PD_KIND];
-  wire [ 1:0] pd_at = desc[CM_PD_AT_LO+:2];
-  wire [ 2:0] pd_tc = desc[CM_PD_TC_LO+:3];
-  wire [ 2:0] pd_attr = desc[CM_PD_ATTR_LO+:3];
-  wire [ 9:0] pd_len = desc[CM_PD_LEN_LO+:10];
-  wire [ 3:0] pd_fbe = desc[CM_PD_FBE_LO+:4];
-  wire [ 3:0] pd_lbe = desc[CM_PD_LBE_LO+:4];
-  wire [63:2] pd_addr = desc[CM_PD_ADDR_LO+2+:62];
-  wire [15:0] pd_dest = desc[CM_PD_DEST_LO+:16];
-  wire [ 2:0] pd_cc = desc[CM_PD_CC_LO+:3];
-  wire [31:0] pd_itag = desc[CM_PD_ITAG_LO+:32];
-  wire        pd_wide = |pd_addr[63:32];
+  wire                   pd_msg = desc[CM_PD_KIND];
+  wire [    CM_AT_W-1:0] pd_at = desc[CM_PD_AT_LO+:CM_AT_W];
+  wire [    CM_TC_W-1:0] pd_tc = desc[CM_PD_TC_LO+:CM_TC_W];
+  wire [  CM_ATTR_W-1:0] pd_attr = desc[CM_PD_ATTR_LO+:CM_ATTR_W];
+  wire [   CM_LEN_W-1:0] pd_len = desc[CM_PD_LEN_LO+:CM_LEN_W];
+  wire [    CM_BE_W-1:0] pd_fbe = desc[CM_PD_FBE_LO+:CM_BE_W];
+  wire [    CM_BE_W-1:0] pd_lbe = desc[CM_PD_LBE_LO+:CM_BE_W];
+  wire [           63:2] pd_addr = desc[CM_PD_ADDR_LO+2+:62];
+  wire [           15:0] pd_dest = desc[CM_PD_DEST_LO+:CM_RID_W];
+  wire [            2:0] pd_cc = desc[CM_PD_CC_LO+:3];
+  wire [   CM_NITAG-1:0] pd_itag = desc[CM_PD_ITAG_LO+:CM_NITAG];
+  wire                   pd_wide = |pd_addr[63:32];
 
   // TRANSLATION REQUEST FIELDS
-  wire [ 9:0] td_tag = desc[CM_TD_TAG_LO+:10];
-  wire [ 9:0] td_len = desc[CM_TD_LEN_LO+:10];
-  wire [63:2] td_addr = desc[CM_TD_ADDR_LO+2+:62];
+  wire [   CM_TAG_W-1:0] td_tag = desc[CM_TD_TAG_LO+:CM_TAG_W];
+  wire [   CM_LEN_W-1:0] td_len = desc[CM_TD_LEN_LO+:CM_LEN_W];
+  wire [           63:2] td_addr = desc[CM_TD_ADDR_LO+2+:62];
 
   // DATA CREDITS, a Length of zero meaning 1,024 DW
-  wire [ 3:0] cd_credits = {1'b0, cd_len[4:2]} + {3'd0, |cd_len[1:0]};
-  wire [ 8:0] pd_credits = {pd_len == 10'd0, pd_len[9:2]} + {8'd0, |pd_len[1:0]};
+  wire [            3:0] cd_credits = {1'b0, cd_len[4:2]} + {3'd0, |cd_len[1:0]};
+  wire [  CM_NEED_W-1:0] pd_credits = {pd_len == 10'd0, pd_len[9:2]} + {8'd0, |pd_len[1:0]};
 
   // HEADER
-  reg  [31:0] dw0;
-  reg  [31:0] dw1;
-  reg  [31:0] dw2;
-  reg  [31:0] dw3;
+  reg  [           31:0] dw0;
+  reg  [           31:0] dw1;
+  reg  [           31:0] dw2;
+  reg  [           31:0] dw3;
 
   always @(*) begin
     dw0 = 32'd0;
     dw1 = 32'd0;
     dw2 = 32'd0;
     dw3 = 32'd0;
-    data_need = 9'd0;
+    data_need = {CM_NEED_W{1'b0}};
 
     case (KIND)
       KIND_CPL: begin

@@ -1,25 +1,33 @@
 // Merge of the three posted producers into the posted port, one whole TLP at a time.
-module cm_txa_pmux (
+`include "cm_widths.vh"
+
+module cm_txa_pmux #(
+    parameter PRODUCERS = 3  // up to four, for the two-bit indices
+) (
     input wire clk,
     input wire rst_n,
 
     // PRODUCERS
-    input  wire [  2:0] in_valid,
-    output wire [  2:0] in_ready,
-    input  wire [  2:0] in_sop,
-    input  wire [  2:0] in_eop,
-    input  wire [383:0] in_data,
+    input wire [PRODUCERS-1:0] in_valid,
+    output wire [PRODUCERS-1:0] in_ready,
+    input wire [PRODUCERS-1:0] in_sop,
+    input wire [PRODUCERS-1:0] in_eop,
+    input wire [PRODUCERS*`CM_BEAT_W-1:0] in_data,
 
     // POSTED PORT
-    output wire         out_valid,
-    input  wire         out_ready,
-    output wire         out_sop,
-    output wire         out_eop,
-    output wire [127:0] out_data
+    output wire                  out_valid,
+    input  wire                  out_ready,
+    output wire                  out_sop,
+    output wire                  out_eop,
+    output wire [`CM_BEAT_W-1:0] out_data
 );
 
-  localparam PRODUCERS = 3;
-  localparam BEAT_W = 128;
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include file holds more fields than one module uses.
+  `include "cm_tlp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam BEAT_W = CM_BEAT_W;
 
   // LOCK
   // A producer keeps the port from the cycle its first beat is offered to its

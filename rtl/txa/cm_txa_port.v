@@ -1,4 +1,6 @@
 // Producer port of the TX arbiter: input register, header build and TLP buffer.
+`include "cm_widths.vh"
+
 module cm_txa_port #(
     parameter KIND  = 0,  // as cm_txa_hdr
     parameter DEPTH = 8,  // buffer beats, and so the longest TLP taken
@@ -8,53 +10,54 @@ module cm_txa_port #(
     input wire rst_n,
 
     // PRODUCER
-    input  wire         in_valid,
-    output wire         in_ready,
-    input  wire         in_sop,
-    input  wire         in_eop,
-    input  wire [127:0] in_data,
-    input  wire [  7:0] in_snap,   // kept with the TLP from its first beat
-    input  wire [527:0] ctl_rid,
+    input  wire                           in_valid,
+    output wire                           in_ready,
+    input  wire                           in_sop,
+    input  wire                           in_eop,
+    input  wire [         `CM_BEAT_W-1:0] in_data,
+    input  wire [         `CM_SNAP_W-1:0] in_snap,   // kept with the TLP from its first beat
+    input  wire [`CM_NFUNC*`CM_RID_W-1:0] ctl_rid,
 
     // HEAD TLP
-    output wire       head_valid,
-    output wire [5:0] head_func,
-    output wire [8:0] head_need,
-    output wire [7:0] head_snap,
-    output wire       any_expired,
-    input  wire       head_take,
+    output wire                  head_valid,
+    output wire [`CM_FUNC_W-1:0] head_func,
+    output wire [`CM_NEED_W-1:0] head_need,
+    output wire [`CM_SNAP_W-1:0] head_snap,
+    output wire                  any_expired,
+    input  wire                  head_take,
 
     // BEATS
-    output wire         beat_valid,
-    output wire         beat_sop,
-    output wire         beat_eop,
-    output wire [127:0] beat_data,
-    input  wire         beat_take
+    output wire                  beat_valid,
+    output wire                  beat_sop,
+    output wire                  beat_eop,
+    output wire [`CM_BEAT_W-1:0] beat_data,
+    input  wire                  beat_take
 );
 
   /* verilator lint_off UNUSEDPARAM */
-  // The shared include file holds more fields than one module uses.
+  // The shared include files hold more fields than one module uses.
+  `include "cm_defs.vh"
   `include "cm_tlp.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam KIND_CPL = 0;
-  localparam BEAT_W = 128;
-  localparam META_W = 6 + 9 + 8 + 1;
+  localparam BEAT_W = CM_BEAT_W;
+  localparam META_W = CM_FUNC_W + CM_NEED_W + CM_SNAP_W + 1;
   localparam BUF_W = BEAT_W + 2;
 
   // INPUT REGISTER
   // Ready stays low in reset and in the first cycle after it, so no beat is
   // taken while the port is still in reset.
-  reg               run_q;
-  reg               in_valid_q;
-  reg               in_sop_q;
-  reg               in_eop_q;
-  reg  [BEAT_W-1:0] in_data_q;
-  reg  [       7:0] in_snap_q;
+  reg                  run_q;
+  reg                  in_valid_q;
+  reg                  in_sop_q;
+  reg                  in_eop_q;
+  reg  [   BEAT_W-1:0] in_data_q;
+  reg  [CM_SNAP_W-1:0] in_snap_q;
 
-  wire              beat_full;
-  wire              accept = in_valid && in_ready;
-  wire              move = in_valid_q && !beat_full;
+  wire                 beat_full;
+  wire                 accept = in_valid && in_ready;
+  wire                 move = in_valid_q && !beat_full;
 
   assign in_ready = run_q && (!in_valid_q || !beat_full);
 
@@ -64,7 +67,7 @@ module cm_txa_port #(
       in_valid_q <= 1'b0;
       in_sop_q   <= 1'b0;
       in_eop_q   <= 1'b0;
-      in_snap_q  <= 8'd0;
+      in_snap_q  <= {CM_SNAP_W{1'b0}};
     end else begin
       run_q <= 1'b1;
       if (accept) begin
@@ -87,10 +90,10 @@ module cm_txa_port #(
   end
 
   // HEADER BUILD
-  wire [BEAT_W-1:0] header;
-  wire [       5:0] func;
-  wire [       8:0] need;
-  wire              expired;
+  wire [   BEAT_W-1:0] header;
+  wire [CM_FUNC_W-1:0] func;
+  wire [CM_NEED_W-1:0] need;
+  wire                 expired;
 
   cm_txa_hdr #(
       .KIND(KIND)
