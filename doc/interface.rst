@@ -820,6 +820,17 @@ waits for the next such boundary before its next window.
      - none
      - PF recover to STARTUP
 
+A PF recover applies from the sample presented in the cycle of its SRC_CTRL
+write. A failure or a passed requalification of an earlier sample therefore
+comes first, even when it reaches the source state after the write, and the
+recover then moves the source to STARTUP. The state reached in between is
+shown in FN_HEALTH and SRC_STATE for one cycle and sets the source's
+SRC_EVENT bit, and the failure is counted in SRC_FAILS. STARTUP then shows up
+to two cycles later than after a recover that meets no change. For example, a
+failure of a HEALTHY source in the cycle before the write shows DEGRADED and
+then STARTUP, and a failure of a DEGRADED source shows FAILED and then
+STARTUP.
+
 A failing sample quarantines its window within 64 cycles, and no byte of a
 quarantined window reaches any function. A window is lost without a digest
 when its source leaves HEALTHY, when both block buffers of its source are

@@ -91,8 +91,6 @@ Weaknesses
   port or credit type again.
 - Expired held-read completions have strict priority only once completion
   credits cover them, so a credit stall delays them like any completion.
-- A health-test failure in the two cycles before a PF recover is counted in
-  SRC_FAILS but never shows as DEGRADED.
 - The source front end's fill stamps compare correctly only while a head
   block waits for fewer than 128 later blocks.
 - The conditioner's rule that a source has one block 0 in a context at a

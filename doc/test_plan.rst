@@ -35,11 +35,13 @@ arbiter also have small benches that drive their ports directly.
        races, single and double errors, the review cases R1, R3 and R5, a
        ring take racing a held read's claim at ten offsets
    * - source front end
-     - sfe_basic, sfe_faults, sfe_recover, sfe_full, sfe_reset,
-       sfe_reset_s3, sfe_cutoffs
+     - sfe_basic, sfe_faults, sfe_recover, sfe_fail_recover, sfe_full,
+       sfe_reset, sfe_reset_s3, sfe_cutoffs
      - packing against the noise log, detection within the SciPy bounds,
        quarantine, recover, drops, the cutoff table recomputed, a reset that
-       loses a healthy window inside the conditioner
+       loses a healthy window inside the conditioner, failures one and two
+       cycles before a recover shown ahead of STARTUP and counted in
+       SRC_FAILS
    * - held-read tracker
      - hrt_random, hrt_order, hrt_deadline, hrt_burst, hrt_busy, hrt_flr,
        hrt_reset

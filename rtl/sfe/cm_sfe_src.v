@@ -136,20 +136,25 @@ module cm_sfe_src (
   end
 
   // SOURCE STATE
-  reg  [CM_SRC_ST_W-1:0] state_q;
-  reg  [     QUAL_W-1:0] qual_q;
-  reg  [CM_SRC_ST_W-1:0] state_next;
-  reg  [     QUAL_W-1:0] qual_next;
-  reg  [CM_SRC_ST_W-1:0] shown_q;
-
-  // The recover reaches the state two cycles after the write, so STARTUP is
-  // shown from the first cycle after it for register reads and the event.
-  wire [CM_SRC_ST_W-1:0] state_shown = (recover || s2_recover_q) ? CM_SRC_STARTUP : state_q;
+  reg [CM_SRC_ST_W-1:0] state_q;
+  reg [QUAL_W-1:0] qual_q;
+  reg [CM_SRC_ST_W-1:0] state_next;
+  reg [QUAL_W-1:0] qual_next;
+  reg [CM_SRC_ST_W-1:0] shown_q;
+  reg [CM_SRC_ST_W-1:0] state_prev_q;
 
   wire [CM_SRC_ST_W-1:0] state_cur = s2_recover_q ? CM_SRC_STARTUP : state_q;
-  wire [     QUAL_W-1:0] qual_cur = s2_recover_q ? {QUAL_W{1'b0}} : qual_q;
-  wire                   sample = s2_valid_q;
-  wire                   fail = s2_valid_q && s2_fail_q;
+  wire [QUAL_W-1:0] qual_cur = s2_recover_q ? {QUAL_W{1'b0}} : qual_q;
+
+  // The recover reaches the state two cycles after the write, so STARTUP is
+  // shown from the first cycle after it. A change from a sample taken before
+  // the write is shown first, for a cycle, so that a failure is never hidden.
+  wire unshown = (state_q != state_prev_q) || (state_next != state_cur);
+  wire [CM_SRC_ST_W-1:0] state_shown =
+      ((recover || s2_recover_q) && !unshown) ? CM_SRC_STARTUP : state_q;
+
+  wire sample = s2_valid_q;
+  wire fail = s2_valid_q && s2_fail_q;
 
   always @(*) begin
     state_next = state_cur;
@@ -177,13 +182,15 @@ module cm_sfe_src (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= CM_SRC_STARTUP;
-      qual_q  <= {QUAL_W{1'b0}};
-      shown_q <= CM_SRC_STARTUP;
+      state_q      <= CM_SRC_STARTUP;
+      qual_q       <= {QUAL_W{1'b0}};
+      shown_q      <= CM_SRC_STARTUP;
+      state_prev_q <= CM_SRC_STARTUP;
     end else begin
-      state_q <= state_next;
-      qual_q  <= qual_next;
-      shown_q <= state_shown;
+      state_q      <= state_next;
+      qual_q       <= qual_next;
+      shown_q      <= state_shown;
+      state_prev_q <= state_q;
     end
   end
 

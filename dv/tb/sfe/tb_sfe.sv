@@ -957,6 +957,52 @@ module tb_sfe;
     check_events();
   endtask
 
+  // A stuck run fails at its 61st sample. The write follows the failing
+  // sample by lead cycles, so the failure reaches the state in the cycles
+  // before the recover does.
+  task automatic fail_then_recover(int s, int lead);
+    longint fails = ref_fails[s];
+    int n = 0;
+    set_stuck(s, 1, 1);
+    while (ref_fails[s] == fails) begin
+      @(negedge clk);
+      if (++n > 200) $fatal(1, "source %0d: no failure from a stuck run", s);
+    end
+    set_stuck(s, 0, 0);
+    repeat (lead - 1) @(negedge clk);
+    recover(4'(1 << s));
+    wait_cycles(8);
+    if (expected_change[s].size() != 0)
+      $error("source %0d: %0d state changes not shown after the recover", s,
+             expected_change[s].size());
+    reg_expect(0, SRC_STATE, 1, {24'd0, ref_states()});
+  endtask
+
+  task automatic run_fail_recover();
+    for (int s = 0; s < NSRC; s++) set_valid(s, 1000);
+    for (int s = 0; s < NSRC; s++) wait_state(s, HEALTHY, 8000);
+    wait_cycles(300);
+
+    // HEALTHY to DEGRADED, two cycles and one cycle before the write
+    fail_then_recover(0, 2);
+    fail_then_recover(1, 1);
+
+    // DEGRADED to FAILED, one and two cycles before the write
+    for (int s = 2; s < NSRC; s++) begin
+      inject_burst(s, rct_cutoff + 2, 1'b0);
+      wait_state(s, DEGRADED, 400);
+      wait_cycles(100);
+    end
+    fail_then_recover(2, 1);
+    fail_then_recover(3, 2);
+
+    for (int s = 0; s < NSRC; s++) wait_state(s, HEALTHY, 12000);
+    wait_cycles(2500);
+    settle();
+    check_registers(0);
+    check_events();
+  endtask
+
   task automatic run_full();
     for (int s = 0; s < NSRC; s++) set_valid(s, 1000);
     for (int s = 0; s < NSRC; s++) wait_state(s, HEALTHY, 8000);
@@ -1016,6 +1062,7 @@ module tb_sfe;
       "faults": run_faults();
       "cutoffs": run_cutoffs();
       "recover": run_recover();
+      "fail_recover": run_fail_recover();
       "full": run_full();
       "reset": run_reset();
       default: $fatal(1, "unknown test %s", test_name);

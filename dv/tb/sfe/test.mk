@@ -10,7 +10,7 @@ sfe_$(1).pre := $(SFE_PRE)
 sfe_$(1).post := $(SFE_POST)
 endef
 
-$(foreach t,basic faults recover full reset,$(eval $(call sfe_test,$(t))))
+$(foreach t,basic faults recover fail_recover full reset,$(eval $(call sfe_test,$(t))))
 
 sfe_basic.random_init := cm_sfe
 
