@@ -359,7 +359,8 @@ Function registers (every function)
      - FN_WORDS
      - RO
      - 0
-     - words granted from the pool
+     - words granted from the pool, ring grants and words later dropped
+       for a double error included
    * - 0x0010
      - FN_HEALTH
      - RO
@@ -438,12 +439,13 @@ Ring registers (VFs, DMA ring engine)
      - RO
      - 0
      - 0 running, 3:1 shutdown cause, 4 waiting for a translation (0
-       while ATS is disabled for the function)
+       while ATS is disabled for the function or the ring is not running)
    * - 0x0128, 0x012C
      - RING_FAULT_LO, _HI
      - RO
      - 0
-     - IOVA of the last translation fault, page aligned
+     - IOVA of the translation fault that last shut the ring down, page
+       aligned
    * - 0x0130
      - RING_ENTRIES
      - RO
@@ -588,7 +590,8 @@ PF global registers
      - POOL_ZERO
      - RW
      - 0
-     - 5:0 function, 8 all functions, 9 go (write 1), 16 busy (RO)
+     - 5:0 function, 8 all functions, 9 go (write 1, reads 0), 16 busy
+       (RO); bits 5:0 and 8 read the value last written
    * - 0x4604
      - POOL_SEC
      - RO
@@ -648,7 +651,8 @@ PF global registers
      - ATC_UNEXP
      - RO
      - 0
-     - translation completions discarded
+     - translation completions that matched no outstanding request or
+       found it stale
    * - 0x4A18
      - ATC_SWEEPS
      - RO
@@ -764,6 +768,9 @@ followed by the valid data words and then zero fill.
   entries than its limit, the read waits. It completes when its pool becomes
   non-empty, oldest first within a function, or at its deadline, 1,536 cycles
   after arrival, with whatever the pool holds then (possibly nothing).
+  Only waiting reads hold entries and count toward the limit. A read served
+  at once holds none, and a waiting read frees its entry when its service
+  starts.
 - Otherwise it completes at once, empty, with the busy flag.
 - A read of 2 DW or more marks the function active (see "Pool manager"),
   busy or not.
@@ -846,7 +853,9 @@ No digest leaves the conditioner before its known-answer test passes. The
 test runs after reset and on CND_CTRL. A failure stops delivery until a rerun
 passes and is reported once as an uncorrectable internal error of the PF.
 A rerun first lets windows already in a context finish and deliver, and
-CND_STATUS reads test running while it drains. KAT_PASS and KAT_FAIL keep
+CND_STATUS reads test running, with bit 3 clear, from the cycle after the
+CND_CTRL write, so the digests of the drained windows reach the pools while
+bit 3 reads 0. KAT_PASS and KAT_FAIL keep
 the last result until the next test starts. A KAT_RUN write while a test
 runs is ignored. CND_DIGESTS and CND_QDROPS count one cycle after their
 event.
@@ -935,11 +944,14 @@ Enabling a ring (RING_CTRL bit 0 from 0 to 1) clears RING_PROD, RING_CONS,
 the shutdown cause and the entries counted toward the threshold, and checks
 RING_SIZE and then RING_BASE. A size outside 6 to 14 shuts the ring down at
 once with cause 3, and a good size with a base not aligned to 2^k x 64 bytes
-with cause 2. RING_ENTRIES, RING_WBS, RING_MSGS and RING_SHUTDOWNS keep
-counting across an enable.
+with cause 2. RING_ENTRIES, RING_WBS, RING_MSGS, RING_DISCARDS and
+RING_SHUTDOWNS keep counting across an enable, and RING_FAULT keeps its
+value.
 Clearing the enable stops the ring. Its writes not yet taken by the TX
 arbiter are dropped and counted in RING_DISCARDS, and no write-back or
-message follows. While a ring is enabled, writes to RING_BASE and RING_SIZE
+message follows. RING_STATUS then reads bits 0 and 4 clear and keeps its
+cause until the next enable.
+While a ring is enabled, writes to RING_BASE and RING_SIZE
 are ignored and a write to RING_WB takes effect at the next write-back. A
 write-back already enqueued at the time of the write may go to either address.
 A doorbell while the ring is disabled or shut down is stored in RING_CONS
@@ -953,12 +965,21 @@ IOVA in RING_FAULT), sends the status write-back and requests vector 1.
 Only a new enable restarts it. RING_CTRL bit 0 stays set after a shutdown,
 so software writes 0 and then 1 to restart the ring.
 
+RING_FAULT is written only by a translation-fault shutdown, with the IOVA
+page of the request whose fault was the second in a row. For cause 7 this
+is the page of the timed-out request when the timeout came second. A first
+fault leaves RING_FAULT unchanged, and so does a second fault that arrives
+while the ring is not running.
+
 Bus mastering off stops every ring of the function and drops its unsent
 writes, but leaves the rings enabled. They resume when bus mastering
 returns. MSI-X messages and write-backs are not sent while it is off. A
 write-back dropped for bus mastering off is enqueued again, with its
 messages, once bus mastering returns. One dropped by a disable or FLR is
 not, and the FLR does not wait for it to leave the engine.
+Bus mastering off by itself changes neither RING_STATUS bit 0 nor the
+cause. With ATS enabled bit 4 reads 1 while it is off, because the ring forgets the translation of
+its current page and probes again once bus mastering returns.
 
 MSI-X
 =====
@@ -1004,6 +1025,9 @@ W in bit 1, U in bit 2, N in bit 10 and S in bit 11.
   installed, at its offset inside that range.
 - U set with W set installs the page as untranslated only: ring writes to
   it go untranslated to the IOVA. W clear is a fault whatever U holds.
+- Only the first two data DWs are read, and those after them are ignored. A
+  success with Length 1, or a Cpl with status SC, carries no entry and is a
+  fault of the W-clear kind.
 - N, R and the other flags are ignored. Ring writes never set No Snoop.
 - W clear, a UR or CA status, or no completion within ATC_TIMEOUT cycles of
   sending is a fault. Nothing is installed, and the request is sent again
@@ -1041,7 +1065,8 @@ The protocol models check these rules (see the protocol model notes).
   dropped (FLR, ring shutdown, bus mastering off, ATS enable falling).
 - An invalidation clears every matching entry and marks overlapping
   outstanding requests stale in one cycle. A translation completion handed
-  over in that cycle is discarded if it matches the invalidation. The
+  over in that cycle installs nothing if it matches the invalidation (see
+  "Where requests meet"). The
   invalidation then records the newest number given, waits until every
   write up to it has retired, and enqueues its completion.
 - Write numbers are compared modulo 256. While the oldest invalidation still
@@ -1158,8 +1183,27 @@ Where requests meet
        discarded; a numbered write is covered by the drain
    * - an invalidation and a translation completion for the same page in one
        cycle
-     - the completion is applied first and then cleared, so the page is
-       requested again
+     - nothing is installed and the completion is neither counted in
+       ATC_UNEXP nor reported. Its request ends as answered, so a success
+       clears the fault count and a fault counts, with its retry dropped.
+       The page is requested again when the ring probes after the clear.
+       RX hands over one TLP at a time, so only the clear of a sweep meets a
+       completion in its cycle, and a completion ahead of an invalidate
+       request on RX is installed and then cleared
+   * - a translation completion in the cycle its request times out
+     - the completion answers the request and the timeout does not fire. A
+       timeout is taken only in a cycle without a completion, and RX is held
+       while one waits
+   * - ATS enable of f falling and translation requests of f
+     - the last request of f is offered to the TX arbiter in the second
+       cycle after ``ats_en[f]`` is first low at the port (the first cycle
+       after it for bus mastering off). The arbiter's port holds more
+       requests than can be outstanding, so an offered request is taken at
+       once and sent. After an ATS enable fall its completion finds the
+       request stale
+   * - an SRC_EVENT write of 1 and a state change of that source in one
+       cycle
+     - the bit stays set
    * - an MSI-X event in the cycle its vector's message is taken
      - the pending bit stays set and a second message follows
    * - a table write and a pending message of that vector
@@ -1392,7 +1436,7 @@ Conditioner to pool manager
 
 ``cnd_pool_valid``, ``pool_cnd_ready``, ``cnd_pool_digest[255:0]`` (word i in
 bits 32i+31:32i, in delivery byte order) and ``cnd_pool_src[1:0]``.
-``cnd_kat_ok`` is high while the conditioner delivers, and
+``cnd_kat_ok`` is CND_STATUS bit 3, and
 ``cnd_ctl_kat_fail`` pulses once per failed known-answer test.
 
 RX decode to held-read tracker
