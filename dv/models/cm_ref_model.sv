@@ -23,6 +23,8 @@ class cm_expect;
   int               limit_low;
   int               limit_high;
   int               flr_mark;  // FLRs of the function begun before arrival
+  int               zero_mark;  // last zeroize go covering the function before arrival
+  bit               zero_open;  // that zeroize was not known to be over at arrival
 
   // Window completion as seen on TX
   bit               seen;
@@ -95,6 +97,14 @@ class cm_ref_model;
   int flr_starts[CM_NFUNC];
   bit flr_either[CM_NFUNC];
 
+  // ZEROIZE, as far as POOL_ZERO traffic shows it. Gos are numbered from 1.
+  // A poll that reads busy clear ends every go that arrived before it.
+  bit [31:0] pool_zero;  // function and all fields
+  int zero_gos;
+  int zero_last_go[CM_NFUNC];
+  int zero_done_go;
+  cm_expect zero_polls[$];
+
   // No digest reaches any pool in this test, so every held read expires
   bit pools_empty;
   cm_expect window_log[$];
@@ -117,7 +127,12 @@ class cm_ref_model;
       flr_either[f]   = 0;
       ring_fed[f]     = 0;
       ded_expected[f] = 0;
+      zero_last_go[f] = 0;
     end
+    pool_zero    = 0;
+    zero_gos     = 0;
+    zero_done_go = 0;
+    zero_polls.delete();
     atc_timeout  = CM_ATC_TIMEOUT_DEF;
     held_all     = 0;
     busy_total   = 0;
@@ -155,6 +170,7 @@ class cm_ref_model;
       hrt_cfg_prev[g] = CM_HRT_LIMIT_DEF;
     end
     atc_timeout  = CM_ATC_TIMEOUT_DEF;
+    pool_zero    = 0;
     busy_total   = 0;
     expired_cpls = 0;
     err_records  = 0;
@@ -177,10 +193,36 @@ class cm_ref_model;
     end
   endfunction
 
-  // The reset flag is legal only for a read whose function entered FLR
+  // The reset flag is legal for a read whose function entered FLR, and for a
+  // read of 2 DW or more that a zeroize of its pool may have met
   function bit reset_flag_ok(cm_expect e);
     int f = e.req.func;
-    return in_flr[f] || flr_starts[f] != e.flr_mark;
+    if (in_flr[f] || flr_starts[f] != e.flr_mark) return 1;
+    return e.req.len >= 2 && (e.zero_open || zero_last_go[f] != e.zero_mark);
+  endfunction
+
+  // ZEROIZE
+  function void zero_go(bit [31:0] data, bit [3:0] be);
+    pool_zero = merge(pool_zero, data, be) & (32'h3F | (32'h1 << CM_POOL_ZERO_ALL));
+    if (!be[1] || !data[CM_POOL_ZERO_GO]) return;
+    if (!pool_zero[CM_POOL_ZERO_ALL] && pool_zero[5:0] >= CM_NFUNC) return;
+    zero_gos++;
+    if (pool_zero[CM_POOL_ZERO_ALL]) for (int g = 0; g < CM_NFUNC; g++) zero_last_go[g] = zero_gos;
+    else zero_last_go[pool_zero[5:0]] = zero_gos;
+  endfunction
+
+  // A poll answered UR next to an FLR edge has no payload, so it tells nothing
+  function void zero_polls_update();
+    cm_expect left[$];
+    foreach (zero_polls[i]) begin
+      cm_expect p = zero_polls[i];
+      if (p.req.dropped) continue;
+      if (!p.req.done) left.push_back(p);
+      else if (p.status == CM_CPL_SC && p.with_data && !p.req.first_dw[CM_POOL_ZERO_BUSY] &&
+               p.zero_mark > zero_done_go)
+        zero_done_go = p.zero_mark;
+    end
+    zero_polls = left;
   endfunction
 
   function bit [15:0] offset_of(int f, bit [63:0] addr);
@@ -323,6 +365,8 @@ class cm_ref_model;
       merged = merge(hrt_cfg[index], data, be);
       hrt_cfg_prev[index] = hrt_cfg[index];
       hrt_cfg[index] = clamp(merged[3:0], CM_HRT_LIMIT_MIN, CM_HRT_LIMIT_MAX);
+    end else if (off == CM_POOL_ZERO) begin
+      zero_go(data, be);
     end else if (off == CM_ATC_TIMEOUT) begin
       merged = merge(atc_timeout, data, be);
       atc_timeout =
@@ -348,9 +392,12 @@ class cm_ref_model;
     int err_type;
     bit refused;
 
+    zero_polls_update();
     e.req = r;
     e.np = r.is_np();
     e.flr_mark = flr_starts[r.func];
+    e.zero_mark = zero_last_go[r.func];
+    e.zero_open = zero_last_go[r.func] > zero_done_go;
     e.check_cid = exists(r.func) && !in_flr[r.func];
     e.cid = rid_of(r.func);
     mem = r.kind == REQ_MRD || r.kind == REQ_MWR;
@@ -377,12 +424,12 @@ class cm_ref_model;
                                                   (r.len == 2 && r.fbe == 4'hF && r.lbe == 4'hF)))
         err_type = CM_ERR_CA;
       else if ((region == 0 || region >= 4) && r.len > 2) err_type = CM_ERR_CA;
-      else if (!mapped(r.func, off)) err_type = CM_ERR_UR;
-      else if (region != 1 && r.len == 2 && !mapped(r.func, off + 4)) begin
+      else if (region != 1 && r.len == 2 && mapped(r.func, off) != mapped(r.func, off + 4)) begin
         // The owned DW of a partly unmapped write is still written
         err_type = CM_ERR_UR;
-        if (r.kind == REQ_MWR) reg_write(r.func, off, r.data[0], r.fbe);
-      end
+        if (r.kind == REQ_MWR && mapped(r.func, off)) reg_write(r.func, off, r.data[0], r.fbe);
+        else if (r.kind == REQ_MWR) reg_write(r.func, off + 4, r.data[1], r.lbe);
+      end else if (!mapped(r.func, off)) err_type = CM_ERR_UR;
     end
 
     if (err_type == CM_ERR_MALFORMED) e.check_bc_la = 0;
@@ -431,6 +478,10 @@ class cm_ref_model;
         held_all++;
       end
       return e;
+    end
+    if (r.func == 0 && off == CM_POOL_ZERO) begin
+      e.zero_mark = zero_gos;
+      zero_polls.push_back(e);
     end
     for (int w = 0; w < 2; w++) begin
       e.reg_mask[w] = 0;
