@@ -98,6 +98,11 @@ Top level
    * - named_prefix_held
      - a prefixed window read among held reads of four VFs on empty pools
        gets one Cpl UR and one error record, and the held reads complete
+   * - named_split_write
+     - 2-DW writes on the PF and a VF with one DW unmapped, in either
+       position, write the owned DW under its own byte enables and give one
+       unsupported-request record each, and 2-DW reads across the same
+       boundaries get Cpl UR
 
 A VF's weighted share is the number of bytes delivered to all VFs in the
 window, times the VF's weight, over the sum of the weights of the VFs that

@@ -981,3 +981,78 @@ task automatic test_prefix_held();
   $display("prefix_held: prefixed read answered after %0d cycles, %0d of %0d held reads with entropy",
            done_cycle(r) - r.arrival, filled, held.size());
 endtask
+
+// SPLIT 2-DW WRITES
+// Sends a 2-DW write with one DW unmapped, which is answered only with an
+// unsupported-request record of function f
+task automatic split_write(int f, bit [15:0] off, bit [31:0] data0, bit [3:0] fbe,
+                           bit [31:0] data1, bit [3:0] lbe);
+  int records = err_log.size();
+  guest[f].reg_write(off, data0, fbe, 2, data1, lbe);
+  while (ctrl.p_queue.size() > 0) @(posedge clk);
+  repeat (60) @(posedge clk);
+  check(err_log.size() == records + 1, $sformatf(
+        "function %0d write at %h: %0d error records, expected 1", f, off, err_log.size() - records
+        ));
+  if (err_log.size() == records + 1)
+    check(err_log[$].func == f && err_log[$].kind == CM_ERR_UR, $sformatf(
+          "function %0d write at %h: record of function %0d type %0d", f, off, err_log[$].func,
+          err_log[$].kind));
+endtask
+
+// Reads back through the shared model, which also checks the value
+task automatic split_expect(int f, bit [15:0] off, int len, bit [31:0] expected, string what);
+  cm_req r;
+  guest[f].reg_read(off, len, r);
+  wait_done(r, 4000);
+  check(r.first_dw == expected, $sformatf(
+        "%s: function %0d DW %h reads %h, expected %h", what, f, off, r.first_dw, expected));
+endtask
+
+task automatic test_split_write();
+  int vf = 3;
+  cm_req r;
+  set_sideband(1, 4, 16'h0600, 16'h0001, 16'h0001);
+  start_env();
+  apply_reset(20);
+  repeat (100) @(posedge clk);
+
+  // PF, first DW unmapped. Only byte 0 of POOL_CFG 0 is enabled, so the cap
+  // keeps its reset value.
+  split_write(0, CM_POOL_CFG - 4, 32'h1234_5678, 4'b1111, 32'hFFFF_2003, 4'b0001);
+  split_expect(0, CM_POOL_CFG, 2, 32'h0000_4003, "PF unmapped, POOL_CFG 0");
+  split_write(0, CM_HRT_CFG - 4, 32'h0000_0006, 4'b1111, 32'h0000_0005, 4'b1111);
+  split_expect(0, CM_HRT_CFG, 1, 32'h0000_0005, "PF unmapped, HRT_CFG 0");
+
+  // PF, second DW unmapped, with a hole in the byte enables of the first
+  split_write(0, CM_POOL_CFG + 4 * CM_NVF, 32'h0000_0C07, 4'b0010, 32'h0000_0001, 4'b1111);
+  split_expect(0, CM_POOL_CFG + 4 * CM_NVF, 1, 32'h0000_0C08, "PF POOL_CFG 32, unmapped");
+  split_write(0, CM_HRT_CFG + 4 * CM_NVF, 32'h0000_0007, 4'b1111, 32'h0000_0003, 4'b1111);
+  split_expect(0, CM_HRT_CFG + 4 * CM_NVF, 1, 32'h0000_0007, "PF HRT_CFG 32, unmapped");
+  split_expect(0, CM_POOL_CFG + 4, 1, 32'h0000_4008, "PF POOL_CFG 1 untouched");
+  split_expect(0, CM_HRT_CFG + 4, 1, CM_HRT_LIMIT_DEF, "PF HRT_CFG 1 untouched");
+
+  // VF, first DW unmapped, three bytes of RING_BASE_LO enabled
+  split_write(vf, CM_RING_BASE_LO - 4, 32'hDEAD_BEEF, 4'b1111, 32'hA5B6_C7FF, 4'b0111);
+  split_expect(vf, CM_RING_BASE_LO, 2, 32'h00B6_C7C0, "VF unmapped, RING_BASE_LO");
+  split_expect(vf, CM_RING_BASE_HI, 1, 32'h0000_0000, "VF RING_BASE_HI untouched");
+  split_expect(vf - 1, CM_RING_BASE_LO, 1, 32'h0000_0000, "other VF RING_BASE_LO untouched");
+
+  // VF, second DW unmapped, vector 1 control of the MSI-X table
+  split_write(vf, CM_REGION_MSIX + CM_MSIX_ENTRY_BYTES + CM_MSIX_CTRL, 32'hFFFF_FFFE, 4'b1111,
+              32'hFFFF_FFFF, 4'b1111);
+  split_expect(vf, CM_REGION_MSIX + CM_MSIX_ENTRY_BYTES + CM_MSIX_CTRL, 1, 32'h0000_0000,
+               "VF vector 1 control, unmapped");
+  split_expect(vf, CM_REGION_MSIX + CM_MSIX_CTRL, 1, 32'h0000_0001, "VF vector 0 control untouched"
+               );
+
+  // Reads across the same boundaries are unmapped as a whole
+  guest[0].reg_read(CM_POOL_CFG - 4, 2, r);
+  wait_done(r, 4000);
+  guest[vf].reg_read(CM_RING_BASE_LO - 4, 2, r);
+  wait_done(r, 4000);
+  repeat (60) @(posedge clk);
+  check(ctrl.err_pending.size() == 0, $sformatf(
+        "%0d expected error records not seen", ctrl.err_pending.size()));
+  $display("split_write: %0d error records", err_log.size());
+endtask

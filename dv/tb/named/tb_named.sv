@@ -363,6 +363,7 @@ module tb_top;
       "zeroize": test_zeroize();
       "recover_reset": test_recover_reset();
       "prefix_held": test_prefix_held();
+      "split_write": test_split_write();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -69,3 +69,9 @@ named_prefix_held.top := tb_top
 named_prefix_held.seed := 21
 named_prefix_held.args := +TEST=prefix_held +MAX_CYCLES=80000
 named_prefix_held.post := $(NAMED_CHECK) --min-blocks 2
+
+TESTS += named_split_write
+named_split_write.files := $(NAMED_FILES)
+named_split_write.top := tb_top
+named_split_write.seed := 22
+named_split_write.args := +TEST=split_write +MAX_CYCLES=40000
