@@ -594,7 +594,7 @@ class cm_ctrl_model;
       reset_seen++;
       // A read past its deadline that is still being served when the FLR
       // starts carries both flags
-      if (!ref_model.reset_flag_ok(e)) fail($sformatf("%s: reset flag without FLR", what));
+      if (!ref_model.reset_flag_ok(e)) fail($sformatf("%s: reset flag without FLR or zeroize", what));
       else if (bytes != 0 || busy)
         fail($sformatf("%s: reset completion with header %h, expected empty", what, h));
     end
