@@ -111,6 +111,19 @@ Weaknesses
   status only while ATS enable is high when the write-back arrives. A
   write-back taken before ATS enable falls can arrive after it, so
   ``ats_withdraw`` lets translations settle after each ring restart.
+- A TLP taken by the TX arbiter is sent even if bus mastering or ATS
+  enable of its function falls while it waits for credits. This holds for
+  translation requests as for ring writes, and the completion of a
+  translation request sent after bus mastering fell is installed. Only TLPs
+  not yet taken are withdrawn or held back.
+- A W-clear, UR or CA completion handed over in the cycle of a sweep's
+  clear still counts as a fault of its function, because the request is
+  marked stale only from the next cycle. With one fault already recorded,
+  the ring then shuts down (cause 4) where one cycle later the completion
+  would have been discarded.
+- Bit 19 of the entropy-read header (conditioner delivering) reads 0
+  during a known-answer rerun's drain, while digests of the drained windows
+  still reach the pools.
 - The read-ordering proof of the TX arbiter is bounded at 15 cycles. No
   formal proof covers the held-read tracker or the cache's drain.
 - The gate-level run binds no checkers, because the flat netlist keeps no
