@@ -16,6 +16,7 @@ bit credits_at_boot;  // boot draws the credit limits
 bit credits_drawn;
 bit own_source_reads;  // the tests judge SRC_STATE themselves
 bit plain_flr;  // no fences or pool cuts around an FLR
+bit unfenced_flr;  // pools cut and checked, but requests may meet the FLR
 bit exact_ring_stats;  // shutdowns, discards and words checked too
 int expect_fd;
 
@@ -329,6 +330,14 @@ task automatic wait_level(int f, int words, int timeout);
   check(value >= words, $sformatf("function %0d level %0d, %0d expected", f, value, words));
 endtask
 
+// A zeroized pool holds zero words, whose SECDED check bits are zero too
+function automatic int pool_nonzero(int f);
+  int count = 0;
+  for (int w = 0; w < CM_POOL_WORDS; w++)
+  if (pool_peek(f / CM_BANK_FUNCS, pool_addr(f, w)) !== '0) count++;
+  return count;
+endfunction
+
 // FENCES
 // The reference model takes the FLR state of a request at its arrival, and
 // the design sees flr_req a cycle or more after the model is told. Requests
@@ -355,33 +364,51 @@ endtask
 // The latency is inout so that a caller can leave it out, because Verilator
 // refuses a default on an output
 longint flr_latency;
+longint flr_start_at[CM_NFUNC];
+longint flr_done_at[CM_NFUNC];
+cm_req flr_reads[$];  // reads that must be answered before flr_done
+int open_at_done;  // of those, still unanswered when flr_done was seen
+int dirty_at_req;  // nonzero words in the pool of the reset function at flr_req
 
+// Pools are sampled in the cycle flr_done is seen, before any refill can land
 task automatic flr(int f, inout longint latency = flr_latency);
   longint start;
   if (!plain_flr) begin
-    fence(f);
+    if (!unfenced_flr) fence(f);
     if (f == 0) cut_pools(0, CM_NVF);
     else cut_pools(f, f);
+    dirty_at_req = pool_nonzero(f);
   end
   ref_model.flr_begin(f);
   vif.flr_req[f] <= 1'b1;
   @(posedge clk);
   start = vif.cycle;
+  flr_start_at[f] = start;
   while (!vif.flr_done[f] && vif.cycle < start + 20000) begin
     @(posedge clk);
     if (vif.cycle == start + 16) guard[f] = 0;
   end
   latency = vif.cycle - start;
+  flr_done_at[f] = vif.cycle;
   check(vif.flr_done[f], $sformatf("FLR of function %0d never finished", f));
   check(latency <= 4000, $sformatf("flr_done[%0d] %0d cycles after flr_req", f, latency));
-  if (!plain_flr) fence(f);
+  open_at_done = 0;
+  foreach (flr_reads[i]) if (!flr_reads[i].done) open_at_done++;
+  if (!plain_flr) begin
+    for (int g = f; g <= (f == 0 ? CM_NVF : f); g++) begin
+      int dirty = pool_nonzero(g);
+      check(dirty == 0, $sformatf(
+            "pool of function %0d holds %0d nonzero words at flr_done[%0d]", g, dirty, f));
+    end
+    if (!unfenced_flr) fence(f);
+  end
   flr_expected[f] = 1;
   vif.flr_req[f] <= 1'b0;
   repeat (2) @(posedge clk);
   check(!vif.flr_done[f], $sformatf("flr_done[%0d] still high a cycle after flr_req fell", f));
   flr_expected[f] = 0;
   ref_model.flr_end(f);
-  if (plain_flr) return;
+  if (plain_flr || unfenced_flr) return;
   repeat (16) @(posedge clk);
   guard[f] = 0;
 endtask
@@ -461,9 +488,28 @@ task automatic stop_sources();
   end
 endtask
 
+// READ LOOPS
+// 16-DW reads back to back, up to the function's held-read limit outstanding
+bit reading[CM_NFUNC];
+
+task automatic saturate(int f);
+  cm_req r;
+  while (reading[f]) guest[f].window_read(CM_RD_MAX_DW, r);
+endtask
+
+task automatic start_reading(int f);
+  guest[f].max_inflight = CM_HRT_LIMIT_DEF;
+  reading[f] = 1;
+  fork
+    automatic int g = f;
+    saturate(g);
+  join_none
+endtask
+
 // Sources go quiet, the rings drain and the last write-backs arrive
 task automatic quiesce(int timeout);
   traffic_on = 0;
+  foreach (reading[f]) reading[f] = 0;
   if (agent != null) agent.inval_gap = 0;
   foreach (ring[f]) if (ring[f] != null) ring[f].running = 0;
   stop_sources();

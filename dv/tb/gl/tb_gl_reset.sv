@@ -64,38 +64,12 @@ module tb_gl_reset;
   endfunction
 
   // IDLE INPUTS
+  `include "idle_inputs.svh"
+
   task automatic drive_idle();
-    vif.rx_valid        = 1'b0;
-    vif.rx_sop          = 1'b0;
-    vif.rx_eop          = 1'b0;
-    vif.rx_data         = '0;
-    vif.rx_func         = '0;
-    vif.tx_ready        = 1'b1;
-    vif.cred_ph_limit   = '0;
-    vif.cred_pd_limit   = '0;
-    vif.cred_nph_limit  = '0;
-    vif.cred_npd_limit  = '0;
-    vif.cred_cplh_limit = '0;
-    vif.cred_cpld_limit = '0;
-    vif.cred_ph_inf     = 1'b1;
-    vif.cred_pd_inf     = 1'b1;
-    vif.cred_nph_inf    = 1'b1;
-    vif.cred_npd_inf    = 1'b1;
-    vif.cred_cplh_inf   = 1'b1;
-    vif.cred_cpld_inf   = 1'b1;
-    vif.flr_req         = '0;
-    vif.bus_master_en   = '1;
-    vif.msix_en         = '0;
-    vif.msix_fmask      = '0;
-    vif.ats_en          = '0;
-    vif.vf_enable       = 1'b1;
-    vif.num_vfs         = 6'(CM_NVF);
-    vif.pf_rid          = 16'h0100;
-    vif.first_vf_offset = 16'h0001;
-    vif.vf_stride       = 16'h0001;
-    vif.err_ready       = 1'b1;
-    vif.src_bit         = '0;
-    vif.src_valid       = '0;
+    drive_idle_inputs(1'b1, 6'(CM_NVF), 16'h0100);
+    vif.src_bit   = '0;
+    vif.src_valid = '0;
   endtask
 
   // MAIN

@@ -61,7 +61,7 @@ task automatic test_flr_steps();
   longint latency;
   int reset_count;
   boot(16'h0100);
-  random_credits();
+  random_backpressure();
   for (int g = 1; g <= CM_NVF; g++) vif.msix_en[g] = 1'b1;
   wait_healthy(SRC_ALL, 20000);
   write_reg(0, CM_HRT_CFG + 16'(4 * f), 32'd4);
@@ -155,7 +155,7 @@ task automatic test_flr_steps_pf();
   longint busy_cycles;
   int reset_count;
   boot(16'h0200);
-  random_credits();
+  random_backpressure();
   for (int g = 1; g <= CM_NVF; g++) vif.msix_en[g] = 1'b1;
   wait_healthy(SRC_ALL, 20000);
   write_reg(0, CM_POOL_CFG + 4 * 5, 32'h0305);
@@ -245,7 +245,7 @@ task automatic test_flr_refill();
   int racing_reads = 0;
   longint latency;
   boot(16'h0300);
-  random_credits();
+  random_backpressure();
   vif.msix_en[a] = 1'b1;
   wait_healthy(SRC_ALL, 20000);
 
@@ -435,7 +435,7 @@ task automatic test_flr_share(bit pf);
   int short_misses;
   int misses;
   boot(16'h0400);
-  random_credits();
+  random_backpressure();
   wait_healthy(SRC_ALL, 20000);
   share_weights(weight, total_weight);
   long_cycles = longint'(SHARE_BLOCKS) * SHARE_BLOCK_CYCLES * total_weight;
@@ -526,7 +526,7 @@ task automatic test_reset_traffic();
   longint start;
   int lost_before;
   boot(16'h0500);
-  random_credits();
+  random_backpressure();
   ctrl.np_allowance_pct = 100;
   for (int g = 1; g <= CM_NVF; g++) vif.msix_en[g] = 1'b1;
   wait_healthy(SRC_ALL, 20000);
@@ -630,7 +630,7 @@ task automatic test_recover_rings();
   cm_req write;
   cm_req read;
   boot(16'h0600);
-  random_credits();
+  random_backpressure();
   wait_healthy(SRC_ALL, 20000);
   for (int g = 1; g <= 8; g++) start_ring(g, 6 + g % 4, g % 3);
   for (int g = 9; g <= 12; g++) start_reading(g);
@@ -700,7 +700,7 @@ endtask
 task automatic test_zeroize_rings();
   longint earlier[CM_NFUNC];
   boot(16'h0700);
-  random_credits();
+  random_backpressure();
   wait_healthy(SRC_ALL, 20000);
   for (int g = 1; g <= 8; g++) start_ring(g, 6 + g % 4, g % 3);
   for (int g = 9; g <= 12; g++) start_reading(g);
@@ -797,7 +797,7 @@ task automatic test_flr_wb();
   int queued_wbs = 0;
   longint counted_from = 0;
   boot(16'h0800);
-  random_credits();
+  random_backpressure();
   for (int g = 1; g <= 8; g++) vif.msix_en[g] = 1'b1;
   wait_healthy(SRC_ALL, 20000);
 
@@ -987,20 +987,6 @@ task automatic doorbell_now(int f, longint count, output longint arrival);
   arrival = r.arrival;
 endtask
 
-task automatic wait_invals(int f, int timeout, string what);
-  longint start = vif.cycle;
-  while (agent.outstanding_invals(f) > 0 && vif.cycle < start + timeout) @(posedge clk);
-  check(agent.outstanding_invals(f) == 0, $sformatf(
-        "%s: %0d invalidates of VF %0d open after %0d cycles",
-        what,
-        agent.outstanding_invals(
-            f
-        ),
-        f,
-        timeout
-        ));
-endtask
-
 // Window bytes a reader received from a cycle on
 function automatic longint read_bytes_since(int f, longint cycle);
   longint bytes = 0;
@@ -1100,7 +1086,7 @@ task automatic test_flr_inflight(bit ats);
   string name = ats ? "flr_inflight_ats" : "flr_inflight";
 
   // Four posted headers, so that a hold stops posted TLPs soon
-  random_credits();
+  random_backpressure();
   ctrl.credit_init[CRED_PH] = 4;
   ctrl.credit_init[CRED_PD] = 64;
   $display("%s: posted credits 4 header 64 data instead", name);
@@ -1194,7 +1180,7 @@ task automatic test_flr_mission();
   int racing_reads = 0;
   int queued_rounds = 0;
   longint latency;
-  random_credits();
+  random_backpressure();
   ctrl.credit_init[CRED_PH] = 4;
   ctrl.credit_init[CRED_PD] = 64;
   $display("flr_mission: posted credits 4 header 64 data instead");
@@ -1340,20 +1326,6 @@ task automatic ring_counts(int f, string what);
           ));
 endtask
 
-task automatic wait_messages(int f, int v, longint count, int timeout, string what);
-  longint start = vif.cycle;
-  while (host.msix[f].messages[v] < count && vif.cycle < start + timeout) @(posedge clk);
-  check(host.msix[f].messages[v] >= count, $sformatf(
-        "%s: function %0d vector %0d has %0d messages after %0d cycles, %0d expected",
-        what,
-        f,
-        v,
-        host.msix[f].messages[v],
-        timeout,
-        count
-        ));
-endtask
-
 task automatic test_wb_queued();
   int f = 6;
   int k = 7;
@@ -1379,7 +1351,7 @@ task automatic test_wb_queued();
   int pair_thresholds[] = '{1000, 0};
   int flr_thresholds[] = '{1000, 3, 1000, 5};
   int new_thresholds[] = '{0, 0, 1000, 0};
-  random_credits();
+  random_backpressure();
   ctrl.credit_init[CRED_PH] = 4;
   ctrl.credit_init[CRED_PD] = 64;
   $display("wb_queued: posted credits 4 header 64 data instead");

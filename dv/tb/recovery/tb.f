@@ -1,6 +1,7 @@
 +incdir+../../../rtl/include
 +incdir+../../models
 +incdir+../top
++incdir+../common
 +incdir+.
 ../../models/cm_top_if.sv
 ../../models/cm_dv_pkg.sv

@@ -178,37 +178,11 @@ module tb_review;
   endfunction
 
   // SETUP
+  `include "idle_inputs.svh"
+
   task automatic start(bit vfs);
-    vif.rst_n           = 1'b0;
-    vif.rx_valid        = 1'b0;
-    vif.rx_sop          = 1'b0;
-    vif.rx_eop          = 1'b0;
-    vif.rx_data         = '0;
-    vif.rx_func         = '0;
-    vif.tx_ready        = 1'b1;
-    vif.cred_ph_limit   = '0;
-    vif.cred_pd_limit   = '0;
-    vif.cred_nph_limit  = '0;
-    vif.cred_npd_limit  = '0;
-    vif.cred_cplh_limit = '0;
-    vif.cred_cpld_limit = '0;
-    vif.cred_ph_inf     = 1'b1;
-    vif.cred_pd_inf     = 1'b1;
-    vif.cred_nph_inf    = 1'b1;
-    vif.cred_npd_inf    = 1'b1;
-    vif.cred_cplh_inf   = 1'b1;
-    vif.cred_cpld_inf   = 1'b1;
-    vif.flr_req         = '0;
-    vif.bus_master_en   = '1;
-    vif.msix_en         = '0;
-    vif.msix_fmask      = '0;
-    vif.ats_en          = '0;
-    vif.vf_enable       = vfs;
-    vif.num_vfs         = vfs ? 6'd4 : 6'd0;
-    vif.pf_rid          = PF_RID;
-    vif.first_vf_offset = 16'd1;
-    vif.vf_stride       = 16'd1;
-    vif.err_ready       = 1'b1;
+    vif.rst_n = 1'b0;
+    drive_idle_inputs(vfs, vfs ? 6'd4 : 6'd0, PF_RID);
     repeat (10) @(posedge clk);
     vif.rst_n <= 1'b1;
     wait (vif.rx_ready === 1'b1);
