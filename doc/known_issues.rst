@@ -11,7 +11,18 @@ Failing tests
 A test listed here may fail without failing ``make test``; the test runner
 reads this list.
 
-None.
+- ``rec_flr_queued_drop_late``: the FLR of a VF whose only entry waits in
+  the ring engine behind another VF's write ends only after the posted
+  credits return, 6,032 to 9,038 cycles after ``flr_req``, although nothing
+  of the VF is in the TX arbiter. The specification bounds an FLR at 4,000
+  cycles.
+- ``rec_flr_inflight_ats``: the ring engine checker reports that VF 5's FLR
+  ended with its write-back pick still held (``a_wb_hold_flr_done``) in
+  round 6, where ``flr_req`` comes 42 cycles after the doorbell. The host
+  model and the entropy check find nothing wrong in the same run. The
+  failure depends on the random streams: the same test passed before the
+  queue monitors of the newer recovery tests were added to the bench, and
+  with seeds 70 and 71.
 
 Features not built
 ==================
@@ -61,8 +72,10 @@ Targets not met or not measured
   (about 4,510 cycles in ``rec_msix_early_late``, where credits come back
   after 4,500). A dropped ring write still holds its function's FLR until
   it reaches the head of the ring engine's output queue, so a ring write
-  queued behind another function's TLP that waits for credits would hold
-  the FLR as well. No test reaches that case.
+  queued behind another function's TLP that waits for credits holds the
+  FLR as well. ``rec_flr_queued_drop`` returns the credits within 3,500
+  cycles and its FLRs end within 3,525, while ``rec_flr_queued_drop_late``
+  fails (see above).
 - The FLR share tests judge each VF over 1,105,920 cycles from ``flr_req``,
   in which a weight-1 VF expects 30 blocks. The loss from ``flr_req`` to
   ``flr_done`` alone is printed but not judged, because most VFs get no
@@ -122,17 +135,14 @@ Weaknesses
   M24, which changes the page of a whole-function sweep that matches on no
   page bit, was proved equivalent with ``dv/mutants/prove.sh M24``, which
   takes about 25 minutes and is not repeated in CI.
-- Mutant rows M27 (ring engine) and M29 (MSI-X) survive their tests, so
-  these two units are not yet in the CI mutant run. M26 is killed by
-  ``rec_msix_early``. M27 makes a dropped write-back always carry a
-  threshold message forward. ``rec_wb_queued`` and ``rec_wb_stuck`` drop
-  write-backs on shutdown, disable, bus mastering off and FLR, and the only
-  difference seen at the engine's ports was ``dma_flr_done`` rising a cycle
-  earlier in one FLR. M29 sets every ``msix_flr_done`` bit at reset.
-  Function control reads it only in an FLR, and until the flop is first
-  written no message can be offered, so its reset value is already the
-  right one. Both need an equivalence proof at a level that includes
-  function control, and the two waivers are taken.
+- Mutant row M29 (MSI-X) survives its tests, so the ring engine and MSI-X
+  are not yet in the CI mutant run. M26 is killed by ``rec_msix_early``,
+  and M27, which makes a dropped write-back always carry a threshold
+  message forward, by ``rec_wb_master_off``. M29 sets every
+  ``msix_flr_done`` bit at reset. Function control reads it only in an
+  FLR, and until the flop is first written no message can be offered, so
+  its reset value is already the right one. It needs an equivalence proof
+  at a level that includes function control, and both waivers are taken.
 
 Verilator
 =========

@@ -171,7 +171,10 @@ Resets and recovery
 ===================
 
 The recovery bench (``dv/tb/recovery``) runs the ring bench's host memory and
-drivers with FLRs, resets, source recovers and zeroizes in traffic. For every
+drivers with FLRs, resets, source recovers and zeroizes in traffic. It shares
+its models, register access, FLR and drain tasks with the ring, ATS and
+health benches (``dv/tb/common/bench_harness.svh``). Unlike theirs, its FLRs
+keep no fence, so requests of the function may meet either edge. For every
 FLR it checks that ``flr_done`` comes within 4,000 cycles, that every read of
 the function open at ``flr_req`` is answered before ``flr_done`` (empty with
 the reset flag unless its words were taken earlier), that the host receives
@@ -244,6 +247,24 @@ sent during the FLR must get UR, and the first register access after
        and threshold messages against the host model
    * - rec_wb_stuck
      - bus mastering off with write-backs queued behind other rings
+   * - rec_wb_master_off
+     - four rounds in which a write-back reporting one entry, against a
+       threshold of 40, waits on the TX port or behind another VF's entry
+       in the ring engine while bus mastering goes off, with the posted
+       credits returned before or after bus mastering returns: no vector 0
+       message until the host model's count reaches the threshold, then
+       exactly one, and the ring counters against the host
+   * - rec_flr_queued_drop
+     - nine FLRs of a VF whose only entry waits in the ring engine behind
+       another VF's write, stopped part way onto the TX port with the posted
+       credits spent, with nothing of the reset VF in the TX arbiter at
+       ``flr_req``: the checks above, no posted TLP of the reset VF from
+       ``flr_req`` on, and the other ring draining. ``flr_req`` comes 0,
+       100 or 400 cycles after the entry's grant, and the credits return
+       300, 1,500 or 3,500 cycles after ``flr_req``
+   * - rec_flr_queued_drop_late
+     - the same with the credits returned 6,000 or 9,000 cycles after
+       ``flr_req``, so the reset VF's FLR must not wait for them
    * - rec_msix_early
      - FLRs about 470 cycles after RX opens, with vector 1 messages and
        write-backs of shut-down rings waiting for credits returned 1,500

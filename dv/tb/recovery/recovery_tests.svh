@@ -1777,3 +1777,334 @@ task automatic test_wb_stuck();
   quiesce(40000);
   foreach (vfs[i]) ring_counts(vfs[i], $sformatf("wb_stuck VF %0d", vfs[i]));
 endtask
+
+// REC_FLR_QUEUED_DROP AND REC_FLR_QUEUED_DROP_LATE
+// The posted credits are spent and another VF's ring write stops part way
+// onto the TX port, so the reset VF's only entry waits behind it in the ring
+// engine. Nothing of the reset VF is in the TX arbiter at flr_req, so its
+// FLR has nothing to wait for, however late the credits come. The engine
+// takes no second entry behind a stalled write, so the reset VF's entry is
+// always one deep, and the rounds vary the time from its grant to flr_req
+// and from flr_req to the credits' return.
+localparam int QUEUED_K = 6;
+
+int queued_f = 5;
+int queued_head = 2;  // its write waits at the head
+int queued_reader = 7;
+
+// ENGINE QUEUE
+// Functions of the entries granted to the ring engine whose last beat the
+// TX arbiter has not taken, oldest first, seen on the engine's pool and TX
+// ports inside the block. Write-backs are not listed.
+int engine_funcs[$];
+int grant_funcs[$];
+int port_func;
+bit port_entry;
+int port_entries[CM_NFUNC];  // first beats taken on the engine's TX port
+int port_wbs[CM_NFUNC];
+
+always @(posedge clk) begin
+  if (vif.rst_n !== 1'b1) begin
+    engine_funcs.delete();
+    grant_funcs.delete();
+  end else begin
+    if (u_cm_top.dma_pool_req_valid && u_cm_top.pool_dma_req_ready)
+      grant_funcs.push_back(int'(u_cm_top.dma_pool_req_func));
+    if (u_cm_top.pool_dma_gnt_valid && grant_funcs.size() > 0) begin
+      automatic int g = grant_funcs.pop_front();
+      if (u_cm_top.pool_dma_gnt_ok) engine_funcs.push_back(g);
+    end
+    if (u_cm_top.dma_txa_valid && u_cm_top.txa_dma_ready) begin
+      if (u_cm_top.dma_txa_sop) begin
+        port_func  = int'(u_cm_top.dma_txa_data[CM_PD_FUNC_LO+:6]);
+        port_entry = u_cm_top.dma_txa_data[CM_PD_LEN_LO+:10] == 10'd16;
+        if (port_entry) port_entries[port_func]++;
+        else port_wbs[port_func]++;
+      end
+      if (u_cm_top.dma_txa_eop && port_entry)
+        foreach (engine_funcs[i])
+        if (engine_funcs[i] == port_func) begin
+          engine_funcs.delete(i);
+          break;
+        end
+    end
+  end
+end
+
+function automatic int engine_count(int f);
+  int count = 0;
+  foreach (engine_funcs[i]) if (engine_funcs[i] == f) count++;
+  return count;
+endfunction
+
+// Entries ahead of the oldest entry of f
+function automatic int engine_depth(int f);
+  foreach (engine_funcs[i]) if (engine_funcs[i] == f) return i;
+  return -1;
+endfunction
+
+function automatic void engine_forget(int f);
+  for (int i = engine_funcs.size() - 1; i >= 0; i--) if (engine_funcs[i] == f) engine_funcs.delete(i);
+endfunction
+
+task automatic wait_engine(int f, int count, int timeout, string what);
+  longint start = vif.cycle;
+  while (engine_count(f) < count && vif.cycle < start + timeout) @(posedge clk);
+  check(engine_count(f) >= count, $sformatf(
+        "%s: %0d entries of VF %0d in the ring engine after %0d cycles, %0d expected",
+        what,
+        engine_count(
+            f
+        ),
+        f,
+        timeout,
+        count
+        ));
+endtask
+
+// A beat of the function's write offered and refused for a while
+task automatic wait_head_stalled(int f, int timeout, string what);
+  longint start = vif.cycle;
+  int stalled = 0;
+  while (stalled < 64 && vif.cycle < start + timeout) begin
+    @(posedge clk);
+    if (u_cm_top.dma_txa_valid && !u_cm_top.txa_dma_ready && port_func == f) stalled++;
+    else stalled = 0;
+  end
+  check(stalled >= 64, $sformatf("%s: no write of VF %0d waiting at the TX port", what, f));
+endtask
+
+// A ring with every slot written and the words of some entries to spare
+task automatic refill_ring(int f, int words, string what);
+  int slots = 1 << QUEUED_K;
+  if (!host.ring[f].enable) begin
+    ring[f].setup(QUEUED_K, 3);
+    ring[f].program_msix();
+    ring[f].enable();
+  end
+  wait_entries(f, ring[f].returned + slots - 1, 200000, what);
+  repeat (500) @(posedge clk);
+  top_up(f, words, what);
+endtask
+
+task automatic queued_drop_round(int offset, int release_after, string what,
+                                 output longint latency, output int depth);
+  int a = queued_f;
+  int b = queued_head;
+  int slots = 1 << QUEUED_K;
+  longint arrival;
+  bit pending;
+
+  // RINGS FULL, POOLS STOCKED
+  refill_ring(a, CM_DMA_GRANT_WORDS, what);
+  refill_ring(b, 8 * CM_DMA_GRANT_WORDS, what);
+
+  // HEAD BLOCKED
+  // Eight free slots are more than four posted headers and the TX arbiter's
+  // nine posted beats take
+  hold_posted(vif.cycle + 200000);
+  doorbell_now(b, ring[b].returned + 8, arrival);
+  wait_posted_spent(20000, what);
+  wait_head_stalled(b, 20000, what);
+  doorbell_now(a, ring[a].returned + 1, arrival);
+  wait_engine(a, 1, 4000, what);
+  repeat (offset) @(posedge clk);
+  depth = engine_depth(a);
+  pending = u_cm_top.txa_ctl_pending[a];
+  check(depth > 0 && !pending, $sformatf(
+        "%s: case not reached, VF %0d entry %0d deep, TX pending %b", what, a, depth, pending));
+
+  // FLR
+  fork
+    flr(a, latency);
+    begin
+      repeat (release_after) @(posedge clk);
+      release_posted();
+    end
+  join
+  engine_forget(a);
+
+  // NOTHING OF THE RESET VF REACHES THE HOST
+  repeat (host.grace) @(posedge clk);
+  no_posted_since(a, a, flr_start_at[a], what);
+  expect_reset_state(a, what);
+
+  // THE OTHER RING DRAINS
+  wait_entries(b, ring[b].returned + slots - 1, 40000, what);
+  $display("%s: VF %0d entry %0d deep behind VF %0d, flr_done after %0d", what, a, depth, b,
+           latency);
+endtask
+
+task automatic test_flr_queued_drop(bit late);
+  int offsets[] = '{0, 100, 400};
+  int releases[] = late ? '{6000, 9000} : '{300, 1500, 3500};
+  string name = late ? "flr_queued_drop_late" : "flr_queued_drop";
+  string rows[$];
+  longint worst = 0;
+
+  // Four posted headers, so that a hold stops posted TLPs soon
+  random_backpressure();
+  ctrl.credit_init[CRED_PH] = 4;
+  ctrl.credit_init[CRED_PD] = 64;
+  $display("%s: posted credits 4 header 64 data instead", name);
+  boot(late ? 16'h1200 : 16'h1100);
+  for (int g = 1; g <= 8; g++) vif.msix_en[g] = 1'b1;
+  wait_healthy(SRC_ALL, 20000);
+  set_weight(queued_reader, 1);
+  start_reading(queued_reader);
+
+  foreach (releases[r])
+  foreach (offsets[i]) begin
+    longint latency;
+    int depth;
+    string what = $sformatf("%s offset %0d, release %0d", name, offsets[i], releases[r]);
+    queued_drop_round(offsets[i], releases[r], what, latency, depth);
+    rows.push_back($sformatf("%6d %6d %8d %8d", depth, offsets[i], releases[r], latency));
+    if (latency > worst) worst = latency;
+  end
+
+  $display("%s:  depth offset  release flr_done", name);
+  foreach (rows[i]) $display("%s: %s", name, rows[i]);
+  $display("%s: longest FLR %0d cycles (bound 4000)", name, worst);
+  quiesce(40000);
+endtask
+
+// REC_WB_MASTER_OFF
+// Two VFs' rings are full but for one slot, with bus mastering off and an
+// entry's words in each pool. The posted credits are held, and the status
+// write-backs of rings shut down at once spend the headers and take four of
+// the TX arbiter's nine posted beats. Bus mastering of the first VF
+// returns, and of the other VF as soon as the first VF's entry has filled
+// the TX arbiter or a little later. The first VF's write-back, due once its
+// entry is taken, then waits on the port or behind the other VF's entry in
+// the ring engine. Bus mastering of the first VF goes off, which drops the
+// write-back, and it is enqueued again once bus mastering returns. It
+// reports one entry against a far threshold, so only the host model's
+// threshold count, reached later, may raise vector 0.
+localparam int MASTER_OFF_THRESH = 40;
+
+int master_off_pair[] = '{6, 2};
+int master_off_shut[] = '{1, 3, 4, 7, 8, 9};
+
+task automatic master_off_round(int f, int g, int g_delay, bit release_first, string what);
+  int slots = 1 << QUEUED_K;
+  longint events;
+  longint wbs;
+  longint start;
+  int taken;
+  int offered_wbs;
+
+  // TWO RINGS FULL BUT FOR ONE SLOT
+  ring[f].setup(QUEUED_K, MASTER_OFF_THRESH);
+  ring[f].program_msix();
+  ring[f].enable();
+  ring[g].setup(QUEUED_K, 0);
+  ring[g].enable();
+  wait_entries(f, slots - 1, 200000, what);
+  wait_entries(g, slots - 1, 200000, what);
+  repeat (500) @(posedge clk);
+  top_up(f, CM_DMA_GRANT_WORDS, what);
+  top_up(g, CM_DMA_GRANT_WORDS, what);
+  vif.bus_master_en[f] = 1'b0;
+  vif.bus_master_en[g] = 1'b0;
+  ring[f].doorbell(ring[f].returned + 1);
+  ring[g].doorbell(ring[g].returned + 1);
+  settle_writes();
+  events = host.msix[f].events[CM_VEC_THRESH];
+
+  // CREDITS SPENT, FOUR BEATS LEFT IN THE TX ARBITER
+  hold_posted(vif.cycle + 200000);
+  foreach (master_off_shut[i]) begin
+    int h = master_off_shut[i];
+    ring[h].setup(6, 0);
+    guest[h].reg_write(CM_RING_SIZE, 32'd5);
+    ring[h].enable();
+  end
+  repeat (300) @(posedge clk);
+  check(!posted_can_start(), $sformatf("%s: posted credits left after the shutdowns", what));
+
+  // WRITE-BACK QUEUED
+  wbs = host.ring[f].stat_wbs;
+  taken = port_entries[f];
+  offered_wbs = port_wbs[f];
+  vif.bus_master_en[f] = 1'b1;
+  start = vif.cycle;
+  while (port_entries[f] == taken && vif.cycle < start + 4000) @(posedge clk);
+  repeat (g_delay) @(posedge clk);
+  vif.bus_master_en[g] = 1'b1;
+  repeat (300) @(posedge clk);
+  check(port_entries[f] == taken + 1 && port_wbs[f] == offered_wbs && u_cm_top.dma_txa_valid &&
+            !u_cm_top.txa_dma_ready, $sformatf(
+        "%s: case not reached, %0d entries and %0d write-backs of VF %0d taken, port %s",
+        what,
+        port_entries[f] - taken,
+        port_wbs[f] - offered_wbs,
+        f,
+        u_cm_top.dma_txa_valid && !u_cm_top.txa_dma_ready ? "waiting" : "not waiting"
+        ));
+
+  // BUS MASTERING OFF, THEN BACK
+  vif.bus_master_en[f] = 1'b0;
+  repeat (300) @(posedge clk);
+  if (release_first) begin
+    release_posted();
+    repeat (600) @(posedge clk);
+    vif.bus_master_en[f] = 1'b1;
+  end else begin
+    vif.bus_master_en[f] = 1'b1;
+    repeat (300) @(posedge clk);
+    release_posted();
+  end
+  repeat (2000) @(posedge clk);
+  check(host.ring[f].stat_wbs > wbs, $sformatf("%s: no write-back after bus mastering returned",
+                                               what));
+  check(host.msix[f].messages[CM_VEC_THRESH] == events, $sformatf(
+        "%s: %0d vector 0 messages for %0d threshold events, %0d entries counted of %0d",
+        what,
+        host.msix[f].messages[CM_VEC_THRESH],
+        host.msix[f].events[CM_VEC_THRESH],
+        host.ring[f].thresh_count,
+        MASTER_OFF_THRESH
+        ));
+
+  // THE RING GOES ON TO ITS THRESHOLD
+  // Every vector 0 message must answer a threshold event of the host model
+  fork
+    ring[f].run(vif.cycle + 100000);
+  join_none
+  wait_messages(f, CM_VEC_THRESH, events + 1, 100000, what);
+  ring[f].running = 0;
+  wait_entries(f, ring[f].returned + slots - 1, 40000, what);
+  repeat (2000) @(posedge clk);
+  ring_counts(f, what);
+  $display("%s: %0d write-backs after bus mastering returned, %0d vector 0 messages in all",
+           what, host.ring[f].stat_wbs - wbs, host.msix[f].messages[CM_VEC_THRESH]);
+  ring[f].disable_ring();
+  ring[g].disable_ring();
+  foreach (master_off_shut[i]) ring[master_off_shut[i]].disable_ring();
+  repeat (host.grace) @(posedge clk);
+endtask
+
+task automatic test_wb_master_off();
+  random_backpressure();
+  ctrl.credit_init[CRED_PH] = 4;
+  ctrl.credit_init[CRED_PD] = 64;
+  $display("wb_master_off: posted credits 4 header 64 data instead");
+  boot(16'h1300);
+  foreach (master_off_pair[i]) vif.msix_en[master_off_pair[i]] = 1'b1;
+  wait_healthy(SRC_ALL, 20000);
+  for (int round = 0; round < 4; round++) begin
+    int f = master_off_pair[round % 2];
+    int g = master_off_pair[1-round%2];
+    int g_delay = round == 1 || round == 2 ? 60 : 0;
+    bit release_first = round >= 2;
+    master_off_round(f, g, g_delay, release_first, $sformatf(
+                     "wb_master_off VF %0d, VF %0d %0d cycles later, credits back %s bus mastering",
+                     f,
+                     g,
+                     g_delay,
+                     release_first ? "before" : "after"
+                     ));
+  end
+  quiesce(40000);
+endtask

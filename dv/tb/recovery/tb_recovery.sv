@@ -181,6 +181,9 @@ module tb_top;
       "wb_queued": test_wb_queued();
       "msix_early": test_msix_early();
       "wb_stuck": test_wb_stuck();
+      "flr_queued_drop": test_flr_queued_drop(0);
+      "flr_queued_drop_late": test_flr_queued_drop(1);
+      "wb_master_off": test_wb_master_off();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

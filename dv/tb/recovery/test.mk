@@ -134,3 +134,24 @@ rec_wb_stuck.top := tb_top
 rec_wb_stuck.seed := 65
 rec_wb_stuck.args := +TEST=wb_stuck +MAX_CYCLES=300000
 rec_wb_stuck.post := $(REC_CHECK) --min-blocks 40
+
+TESTS += rec_flr_queued_drop
+rec_flr_queued_drop.files := $(REC_FILES)
+rec_flr_queued_drop.top := tb_top
+rec_flr_queued_drop.seed := 66
+rec_flr_queued_drop.args := +TEST=flr_queued_drop +MAX_CYCLES=1500000
+rec_flr_queued_drop.post := $(REC_CHECK) --min-blocks 100
+
+TESTS += rec_flr_queued_drop_late
+rec_flr_queued_drop_late.files := $(REC_FILES)
+rec_flr_queued_drop_late.top := tb_top
+rec_flr_queued_drop_late.seed := 67
+rec_flr_queued_drop_late.args := +TEST=flr_queued_drop_late +MAX_CYCLES=1500000
+rec_flr_queued_drop_late.post := $(REC_CHECK) --min-blocks 100
+
+TESTS += rec_wb_master_off
+rec_wb_master_off.files := $(REC_FILES)
+rec_wb_master_off.top := tb_top
+rec_wb_master_off.seed := 68
+rec_wb_master_off.args := +TEST=wb_master_off +MAX_CYCLES=1500000
+rec_wb_master_off.post := $(REC_CHECK) --min-blocks 40
