@@ -105,6 +105,13 @@ Top level
        position, write the owned DW under its own byte enables and give one
        unsupported-request record each, and 2-DW reads across the same
        boundaries get Cpl UR
+   * - named_zeroize_take
+     - a window read of 2, 9 or 16 DW on the PF and on a VF sent from 20
+       cycles before to 20 cycles after a POOL_ZERO go of its pool or of all
+       pools, with the sources stopped until the sweep ends: a read ahead of
+       the write on RX takes its words at once or gets the reset flag, a
+       read behind it gets no word the zeroize destroyed, and at least one
+       read gets the reset flag
 
 A VF's weighted share is the number of bytes delivered to all VFs in the
 window, times the VF's weight, over the sum of the weights of the VFs that

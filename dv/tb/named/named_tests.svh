@@ -1056,3 +1056,170 @@ task automatic test_split_write();
         "%0d expected error records not seen", ctrl.err_pending.size()));
   $display("split_write: %0d error records", err_log.size());
 endtask
+
+// PF ZEROIZE MEETING READS THAT TAKE WORDS
+int meet_counts[string];  // outcome letter -> reads
+
+// Fills f's pool to at least words with the sources on, then silences them and
+// keeps f active until no digest is left in the conditioner or the pool
+// manager. Until the sources resume, a delivered word can only be one that was
+// in the pool when the zeroize was written.
+task automatic settle_pool(int f, int words);
+  cm_req r;
+  bit [31:0] level = 0;
+  bit [31:0] digests;
+  bit [31:0] digests_before;
+  longint start = vif.cycle;
+  longint silent_at;
+
+  // Fill
+  set_sources(SRC_ALL, 100);
+  while (level[9:0] < words + 8 && vif.cycle < start + 8000) begin
+    window_read(f, 2, r);
+    wait_done(r, 2000);
+    repeat (200) @(posedge clk);
+    read_reg(f, CM_FN_LEVEL, level);
+  end
+
+  // Drain the conditioner
+  set_sources(SRC_ALL, 0);
+  silent_at = vif.cycle;
+  read_reg(0, CM_CND_DIGESTS, digests);
+  do begin
+    digests_before = digests;
+    window_read(f, 2, r);
+    wait_done(r, 2000);
+    repeat (300) @(posedge clk);
+    read_reg(0, CM_CND_DIGESTS, digests);
+  end while (digests != digests_before && vif.cycle < start + 16000);
+  check(digests == digests_before, $sformatf(
+        "function %0d: digests still arriving %0d cycles after the sources stopped", f,
+        vif.cycle - silent_at));
+  read_reg(f, CM_FN_LEVEL, level);
+  check(level[9:0] >= words, $sformatf(
+        "function %0d holds %0d words before the zeroize, wanted %0d", f, level[9:0], words));
+endtask
+
+// One read of len DW against one POOL_ZERO go, the read sent delay cycles after
+// the write (before it when negative). Returns B (words taken before the
+// zeroize), R (reset flag), A (served after the sources resumed), X (expired
+// empty) or ? (anything else).
+task automatic meet_zeroize(int f, bit all, int len, int delay, output string outcome,
+                            output longint offset);
+  cm_req write;
+  cm_req r;
+  cm_req poll;
+  bit [31:0] h;
+  int bytes;
+  longint start;
+  longint resume;
+  longint done_at;
+  bit busy = 1;
+  bit saw_busy = 0;
+  string what;
+
+  settle_pool(f, len - 1);
+  write = guest[0].make(REQ_MWR, CM_POOL_ZERO, 1, "zeroize go");
+  write.data[0] = (all ? 32'h1 << CM_POOL_ZERO_ALL : 32'(f)) | (32'h1 << CM_POOL_ZERO_GO);
+  if (all) cut_pools(0, CM_NVF);
+  else cut_pools(f, f);
+
+  // Send
+  if (delay < 0) begin
+    window_read(f, len, r);
+    repeat (-delay) @(posedge clk);
+    guest[0].send(write);
+  end else begin
+    guest[0].send(write);
+    repeat (delay) @(posedge clk);
+    window_read(f, len, r);
+  end
+  watch(r);
+  start = vif.cycle;
+  while ((write.arrival == 0 || r.arrival == 0) && vif.cycle < start + 2000) @(posedge clk);
+  offset = r.arrival - write.arrival;
+  what = $sformatf("function %0d, %0d-DW read %0d cycles %s the %s zeroize", f, len,
+                   offset < 0 ? -offset : offset, offset < 0 ? "before" : "after",
+                   all ? "all-pool" : "one-pool");
+
+  // Sweep
+  start = vif.cycle;
+  while (busy && vif.cycle < start + 20000) begin
+    guest[0].reg_read(CM_POOL_ZERO, 1, poll);
+    take_over(poll);
+    wait_done(poll, 4000);
+    busy = poll.first_dw[CM_POOL_ZERO_BUSY];
+    saw_busy |= busy;
+  end
+  check(saw_busy && !busy, $sformatf("%s: POOL_ZERO busy seen %0d, clear %0d", what, saw_busy,
+                                     !busy));
+  set_sources(SRC_ALL, 100);
+  resume = vif.cycle;
+  wait_done(r, 4000);
+
+  // Judge
+  h = r.header_dw;
+  bytes = h[7:0];
+  done_at = done_cycle(r);
+  if (h[CM_EH_RESET]) outcome = "R";
+  else if (h[CM_EH_BUSY]) outcome = "?";
+  else if (bytes > 0 && done_at < resume) outcome = "B";
+  else if (bytes > 0) outcome = "A";
+  else if (h[CM_EH_EXPIRED]) outcome = "X";
+  else outcome = "?";
+  meet_counts[outcome]++;
+
+  check(outcome != "?", $sformatf("%s: header %h", what, h));
+  check(!h[CM_EH_RESET] || (bytes == 0 && !h[CM_EH_BUSY]), $sformatf(
+        "%s: reset completion with header %h", what, h));
+
+  // A read ahead of the write found words, so it either took them at once or
+  // was refused. Register accesses take effect in RX order, so a read behind
+  // the write must not get the words the zeroize destroys.
+  if (offset < 0)
+    check(outcome == "B" || outcome == "R", $sformatf(
+          "%s: header %h, done %0d cycles after arrival, expected words at once or the reset flag",
+          what, h, done_at - r.arrival));
+  else
+    check(outcome != "B", $sformatf(
+          "%s: %0d bytes delivered %0d cycles after arrival, before the sources resumed",
+          what, bytes, done_at - r.arrival));
+  if (outcome == "B")
+    check(bytes == 4 * (len - 1), $sformatf("%s: %0d bytes taken at once from a pool of %0d words",
+                                            what, bytes, len - 1));
+endtask
+
+task automatic test_zeroize_take();
+  int funcs[2] = '{0, 2};
+  int lens[3] = '{2, 9, 16};
+  string row;
+  string reset_offsets;
+  string outcome;
+  longint offset;
+  longint first_offset;
+  set_sideband(1, 4, 16'h0800, 16'h0001, 16'h0001);
+  start_env();
+  apply_reset(20);
+  wait_healthy(SRC_ALL, 20000);
+
+  for (int all = 0; all <= 1; all++) begin
+    foreach (funcs[i]) begin
+      foreach (lens[j]) begin
+        row = "";
+        reset_offsets = "";
+        for (int delay = -20; delay <= 20; delay++) begin
+          meet_zeroize(funcs[i], all, lens[j], delay, outcome, offset);
+          if (delay == -20) first_offset = offset;
+          row = {row, outcome};
+          if (outcome == "R") reset_offsets = {reset_offsets, $sformatf(" %0d", offset)};
+        end
+        $display("zeroize_take: function %0d, %s, %2d DW, offsets %0d to %0d: %s, reset at%s",
+                 funcs[i], all ? "all pools" : "one pool ", lens[j], first_offset, offset, row,
+                 reset_offsets);
+      end
+    end
+  end
+
+  foreach (meet_counts[k]) $display("zeroize_take: %0d reads with outcome %s", meet_counts[k], k);
+  check(meet_counts.exists("R"), "no read in the sweep completed with the reset flag");
+endtask

@@ -364,6 +364,7 @@ module tb_top;
       "recover_reset": test_recover_reset();
       "prefix_held": test_prefix_held();
       "split_write": test_split_write();
+      "zeroize_take": test_zeroize_take();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

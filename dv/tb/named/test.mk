@@ -75,3 +75,10 @@ named_split_write.files := $(NAMED_FILES)
 named_split_write.top := tb_top
 named_split_write.seed := 22
 named_split_write.args := +TEST=split_write +MAX_CYCLES=40000
+
+TESTS += named_zeroize_take
+named_zeroize_take.files := $(NAMED_FILES)
+named_zeroize_take.top := tb_top
+named_zeroize_take.seed := 23
+named_zeroize_take.args := +TEST=zeroize_take +MAX_CYCLES=2000000
+named_zeroize_take.post := $(NAMED_CHECK) --min-blocks 20
