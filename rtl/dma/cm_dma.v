@@ -1,55 +1,78 @@
 // DMA ring engine: one ring per VF, 64-byte entries from the pools.
+`include "cm_widths.vh"
+
 module cm_dma (
-    clk,
-    rst_n,
-    rb_valid,
-    rb_write,
-    rb_wdata,
-    rb_be,
-    rb_func,
-    rb_addr,
-    dma_rb_hit,
-    dma_rb_rdata,
-    bus_master_en,
-    ats_en,
-    ctl_flr_busy,
-    dma_flr_done,
-    dma_pool_req_valid,
-    pool_dma_req_ready,
-    dma_pool_req_func,
-    pool_dma_gnt_valid,
-    pool_dma_gnt_ok,
-    pool_dma_word_valid,
-    pool_dma_word_data,
-    pool_dma_word_bad,
-    pool_dma_avail,
-    dma_pool_ring_on,
-    dma_atc_lk_valid,
-    atc_dma_lk_ready,
-    dma_atc_lk_kind,
-    dma_atc_lk_func,
-    dma_atc_lk_page,
-    atc_dma_an_valid,
-    atc_dma_an_hit,
-    atc_dma_an_untr,
-    atc_dma_an_addr,
-    atc_dma_an_seq,
-    atc_dma_fill,
-    atc_dma_clear,
-    atc_dma_stop_valid,
-    atc_dma_stop_func,
-    atc_dma_stop_cause,
-    atc_dma_stop_page,
-    dma_atc_ring_on,
-    dma_atc_oldest,
-    dma_msix_valid,
-    dma_msix_func,
-    dma_msix_vec,
-    dma_txa_valid,
-    txa_dma_ready,
-    dma_txa_sop,
-    dma_txa_eop,
-    dma_txa_data
+    input wire clk,
+    input wire rst_n,
+
+    // REGISTER BUS
+    input  wire                  rb_valid,
+    input  wire                  rb_write,
+    input  wire [          31:0] rb_wdata,
+    input  wire [           3:0] rb_be,
+    input  wire [`CM_FUNC_W-1:0] rb_func,
+    input  wire [          15:0] rb_addr,
+    output reg                   dma_rb_hit,
+    output reg  [          31:0] dma_rb_rdata,
+
+    // SIDEBAND AND FUNCTION CONTROL
+    // The PF has no ring, so bit 0 of the per-function inputs is unused.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`CM_NFUNC-1:0] bus_master_en,
+    input  wire [`CM_NFUNC-1:0] ats_en,         // registered once at the top
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [`CM_NFUNC-1:0] ctl_flr_busy,
+    output wire [`CM_NFUNC-1:0] dma_flr_done,
+
+    // POOL MANAGER
+    output wire                  dma_pool_req_valid,
+    input  wire                  pool_dma_req_ready,
+    output wire [`CM_FUNC_W-1:0] dma_pool_req_func,
+    input  wire                  pool_dma_gnt_valid,
+    input  wire                  pool_dma_gnt_ok,
+    input  wire                  pool_dma_word_valid,
+    input  wire [`CM_WORD_W-1:0] pool_dma_word_data,
+    input  wire                  pool_dma_word_bad,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `CM_NFUNC-1:0] pool_dma_avail,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [ `CM_NFUNC-1:0] dma_pool_ring_on,
+
+    // TRANSLATION CACHE
+    output wire                         dma_atc_lk_valid,
+    input  wire                         atc_dma_lk_ready,
+    output wire [`CM_DMA_LK_KIND_W-1:0] dma_atc_lk_kind,
+    output wire [       `CM_FUNC_W-1:0] dma_atc_lk_func,
+    output wire [       `CM_PAGE_W-1:0] dma_atc_lk_page,
+    // Answers follow their requests by exactly two cycles, and numbers retire
+    // in queue order, so the answer valid and the number are left to the checker.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                         atc_dma_an_valid,
+    input  wire                         atc_dma_an_hit,
+    input  wire                         atc_dma_an_untr,
+    input  wire [       `CM_PAGE_W-1:0] atc_dma_an_addr,
+    input  wire [       `CM_WSEQ_W-1:0] atc_dma_an_seq,
+    input  wire [        `CM_NFUNC-1:0] atc_dma_fill,
+    input  wire [        `CM_NFUNC-1:0] atc_dma_clear,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                         atc_dma_stop_valid,
+    input  wire [       `CM_FUNC_W-1:0] atc_dma_stop_func,
+    input  wire [  `CM_DMA_CAUSE_W-1:0] atc_dma_stop_cause,
+    input  wire [       `CM_PAGE_W-1:0] atc_dma_stop_page,
+    output wire [        `CM_NFUNC-1:0] dma_atc_ring_on,
+    output wire [       `CM_WSEQ_W-1:0] dma_atc_oldest,
+
+    // MSI-X
+    output wire                  dma_msix_valid,
+    output wire [`CM_FUNC_W-1:0] dma_msix_func,
+    output wire                  dma_msix_vec,
+
+    // TX ARBITER, POSTED
+    output wire                  dma_txa_valid,
+    input  wire                  txa_dma_ready,
+    output wire                  dma_txa_sop,
+    output wire                  dma_txa_eop,
+    output wire [`CM_BEAT_W-1:0] dma_txa_data
 );
 
   // The shared include files hold more fields than one module uses.
@@ -60,84 +83,11 @@ module cm_dma (
   `include "cm_dma.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NF = CM_NFUNC;
   localparam NR = CM_DMA_RINGS;
   localparam RW = CM_DMA_RING_W;
   localparam IW = CM_RING_IDX_W;
   localparam PW = CM_DMA_RING_PAGE_W;
-  localparam LK_KIND_W = 2;
-
-  input wire clk;
-  input wire rst_n;
-
-  // REGISTER BUS
-  input wire rb_valid;
-  input wire rb_write;
-  input wire [31:0] rb_wdata;
-  input wire [3:0] rb_be;
-  input wire [CM_FUNC_W-1:0] rb_func;
-  input wire [CM_RB_AW-1:0] rb_addr;
-  output reg dma_rb_hit;
-  output reg [31:0] dma_rb_rdata;
-
-  // SIDEBAND AND FUNCTION CONTROL
-  // The PF has no ring, so bit 0 of the per-function inputs is unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [NF-1:0] bus_master_en;
-  input wire [NF-1:0] ats_en;  // registered once at the top
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [NF-1:0] ctl_flr_busy;
-  output wire [NF-1:0] dma_flr_done;
-
-  // POOL MANAGER
-  output wire dma_pool_req_valid;
-  input wire pool_dma_req_ready;
-  output wire [CM_FUNC_W-1:0] dma_pool_req_func;
-  input wire pool_dma_gnt_valid;
-  input wire pool_dma_gnt_ok;
-  input wire pool_dma_word_valid;
-  input wire [CM_WORD_W-1:0] pool_dma_word_data;
-  input wire pool_dma_word_bad;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [NF-1:0] pool_dma_avail;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output wire [NF-1:0] dma_pool_ring_on;
-
-  // TRANSLATION CACHE
-  output wire dma_atc_lk_valid;
-  input wire atc_dma_lk_ready;
-  output wire [LK_KIND_W-1:0] dma_atc_lk_kind;
-  output wire [CM_FUNC_W-1:0] dma_atc_lk_func;
-  output wire [CM_PAGE_W-1:0] dma_atc_lk_page;
-  // Answers follow their requests by exactly two cycles, and numbers retire
-  // in queue order, so the answer valid and the number are left to the checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire atc_dma_an_valid;
-  input wire atc_dma_an_hit;
-  input wire atc_dma_an_untr;
-  input wire [CM_PAGE_W-1:0] atc_dma_an_addr;
-  input wire [CM_WSEQ_W-1:0] atc_dma_an_seq;
-  input wire [NF-1:0] atc_dma_fill;
-  input wire [NF-1:0] atc_dma_clear;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire atc_dma_stop_valid;
-  input wire [CM_FUNC_W-1:0] atc_dma_stop_func;
-  input wire [CM_DMA_CAUSE_W-1:0] atc_dma_stop_cause;
-  input wire [CM_PAGE_W-1:0] atc_dma_stop_page;
-  output wire [NF-1:0] dma_atc_ring_on;
-  output wire [CM_WSEQ_W-1:0] dma_atc_oldest;
-
-  // MSI-X
-  output wire dma_msix_valid;
-  output wire [CM_FUNC_W-1:0] dma_msix_func;
-  output wire dma_msix_vec;
-
-  // TX ARBITER, POSTED
-  output wire dma_txa_valid;
-  input wire txa_dma_ready;
-  output wire dma_txa_sop;
-  output wire dma_txa_eop;
-  output wire [CM_BEAT_W-1:0] dma_txa_data;
+  localparam LK_KIND_W = CM_DMA_LK_KIND_W;
 
   localparam [LK_KIND_W-1:0] LK_PROBE = 2'd0;
   localparam [LK_KIND_W-1:0] LK_FINAL = 2'd1;

@@ -1,50 +1,64 @@
 // Output queue of ring writes and write-backs, and the sender on the posted port.
+`include "cm_widths.vh"
+
 module cm_dma_out (
-    clk,
-    rst_n,
-    stage_valid,
-    stage_ring,
-    stage_buf,
-    stage_addr,
-    stage_at,
-    stage_numbered,
-    stage_killed,
-    reserve,
-    stage_room,
-    wb_valid,
-    wb_ring,
-    wb_addr,
-    wb_prod,
-    wb_status,
-    wb_msg0,
-    wb_msg1,
-    wb_accept,
-    kill_data,
-    ats_off,
-    kill_wb,
-    cancel_wb,
-    buf_data,
-    dma_txa_valid,
-    txa_dma_ready,
-    dma_txa_sop,
-    dma_txa_eop,
-    dma_txa_data,
-    dma_msix_valid,
-    dma_msix_func,
-    dma_msix_vec,
-    send_ring,
-    release_valid,
-    release_buf,
-    take_data,
-    take_wb,
-    entry_end,
-    discard,
-    wb_done,
-    wb_redo,
-    wb_redo_shut,
-    wb_redo_msg,
-    msg,
-    oldest
+    input wire clk,
+    input wire rst_n,
+
+    // STAGED ENTRIES
+    input  wire                      stage_valid,
+    input  wire [`CM_DMA_RING_W-1:0] stage_ring,
+    input  wire                      stage_buf,
+    input  wire [`CM_DMA_LINE_W-1:0] stage_addr,
+    input  wire [  `CM_DMA_AT_W-1:0] stage_at,
+    input  wire                      stage_numbered,
+    input  wire                      stage_killed,
+    input  wire                      reserve,         // a final lookup will write one entry
+    output wire                      stage_room,
+
+    // WRITE-BACKS
+    input  wire                         wb_valid,
+    input  wire [   `CM_DMA_RING_W-1:0] wb_ring,
+    input  wire [`CM_DMA_WB_ADDR_W-1:0] wb_addr,
+    input  wire [   `CM_RING_IDX_W-1:0] wb_prod,
+    input  wire [ `CM_DMA_STATUS_W-1:0] wb_status,
+    input  wire                         wb_msg0,
+    input  wire                         wb_msg1,
+    output wire                         wb_accept,
+
+    // RING STATE
+    input wire [`CM_DMA_RINGS-1:0] kill_data,
+    input wire [`CM_DMA_RINGS-1:0] ats_off,  // numbered writes drop, untranslated ones may go
+    input wire [`CM_DMA_RINGS-1:0] kill_wb,
+    input wire [`CM_DMA_RINGS-1:0] cancel_wb,  // write-back dropped with no redo
+    input wire [`CM_DMA_BUFS*`CM_DMA_ENTRY_W-1:0] buf_data,
+
+    // TX ARBITER, POSTED
+    output wire                  dma_txa_valid,
+    input  wire                  txa_dma_ready,
+    output wire                  dma_txa_sop,
+    output wire                  dma_txa_eop,
+    output reg  [`CM_BEAT_W-1:0] dma_txa_data,
+
+    // MSI-X
+    output reg                  dma_msix_valid,
+    output reg [`CM_FUNC_W-1:0] dma_msix_func,
+    output reg                  dma_msix_vec,
+
+    // EVENTS
+    output wire [`CM_DMA_RING_W-1:0] send_ring,
+    output wire                      release_valid,
+    output wire                      release_buf,
+    output reg  [ `CM_DMA_RINGS-1:0] take_data,
+    output reg  [ `CM_DMA_RINGS-1:0] take_wb,
+    output reg  [ `CM_DMA_RINGS-1:0] entry_end,
+    output reg  [ `CM_DMA_RINGS-1:0] discard,
+    output reg  [ `CM_DMA_RINGS-1:0] wb_done,
+    output reg  [ `CM_DMA_RINGS-1:0] wb_redo,
+    output reg  [ `CM_DMA_RINGS-1:0] wb_redo_shut,
+    output reg  [ `CM_DMA_RINGS-1:0] wb_redo_msg,
+    output reg  [ `CM_DMA_RINGS-1:0] msg,
+    output reg  [    `CM_WSEQ_W-1:0] oldest
 );
 
   // The shared include files hold more fields than one module uses.
@@ -56,64 +70,6 @@ module cm_dma_out (
 
   localparam NR = CM_DMA_RINGS;
   localparam RW = CM_DMA_RING_W;
-
-  input wire clk;
-  input wire rst_n;
-
-  // STAGED ENTRIES
-  input wire stage_valid;
-  input wire [RW-1:0] stage_ring;
-  input wire stage_buf;
-  input wire [CM_DMA_LINE_W-1:0] stage_addr;
-  input wire [CM_DMA_AT_W-1:0] stage_at;
-  input wire stage_numbered;
-  input wire stage_killed;
-  input wire reserve;  // a final lookup will write one entry
-  output wire stage_room;
-
-  // WRITE-BACKS
-  input wire wb_valid;
-  input wire [RW-1:0] wb_ring;
-  input wire [CM_DMA_WB_ADDR_W-1:0] wb_addr;
-  input wire [CM_RING_IDX_W-1:0] wb_prod;
-  input wire [CM_DMA_STATUS_W-1:0] wb_status;
-  input wire wb_msg0;
-  input wire wb_msg1;
-  output wire wb_accept;
-
-  // RING STATE
-  input wire [NR-1:0] kill_data;
-  input wire [NR-1:0] ats_off;  // numbered writes drop, untranslated ones may go
-  input wire [NR-1:0] kill_wb;
-  input wire [NR-1:0] cancel_wb;  // write-back dropped with no redo
-  input wire [CM_DMA_BUFS*CM_DMA_ENTRY_W-1:0] buf_data;
-
-  // TX ARBITER, POSTED
-  output wire dma_txa_valid;
-  input wire txa_dma_ready;
-  output wire dma_txa_sop;
-  output wire dma_txa_eop;
-  output reg [CM_BEAT_W-1:0] dma_txa_data;
-
-  // MSI-X
-  output reg dma_msix_valid;
-  output reg [CM_FUNC_W-1:0] dma_msix_func;
-  output reg dma_msix_vec;
-
-  // EVENTS
-  output wire [RW-1:0] send_ring;
-  output wire release_valid;
-  output wire release_buf;
-  output reg [NR-1:0] take_data;
-  output reg [NR-1:0] take_wb;
-  output reg [NR-1:0] entry_end;
-  output reg [NR-1:0] discard;
-  output reg [NR-1:0] wb_done;
-  output reg [NR-1:0] wb_redo;
-  output reg [NR-1:0] wb_redo_shut;
-  output reg [NR-1:0] wb_redo_msg;
-  output reg [NR-1:0] msg;
-  output reg [CM_WSEQ_W-1:0] oldest;
 
   localparam DEPTH = 4;
   localparam PTR_W = 2;

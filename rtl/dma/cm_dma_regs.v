@@ -1,37 +1,45 @@
 // Ring registers and statistics of the 32 VF rings, with enable, doorbell and shutdown checks.
+`include "cm_widths.vh"
+
 module cm_dma_regs (
-    clk,
-    rst_n,
-    rb_valid,
-    rb_write,
-    rb_wdata,
-    rb_be,
-    rb_func,
-    rb_addr,
-    read_hit,
-    read_data,
-    flr,
-    take_data,
-    take_wb,
-    send_ring,
-    msg,
-    discard,
-    stop_valid,
-    stop_ring,
-    stop_cause,
-    stop_page,
-    xlat_wait,
-    enabled,
-    running,
-    start,
-    shut,
-    full,
-    base_flat,
-    size_flat,
-    prod_flat,
-    wb_flat,
-    thresh_flat,
-    status_flat
+    input wire clk,
+    input wire rst_n,
+
+    // REGISTER BUS
+    input  wire                  rb_valid,
+    input  wire                  rb_write,
+    input  wire [          31:0] rb_wdata,
+    input  wire [           3:0] rb_be,
+    input  wire [`CM_FUNC_W-1:0] rb_func,
+    input  wire [          15:0] rb_addr,
+    output wire                  read_hit,  // registered by the caller
+    output reg  [          31:0] read_data,
+
+    // RING EVENTS
+    input wire [  `CM_DMA_RINGS-1:0] flr,
+    input wire [  `CM_DMA_RINGS-1:0] take_data,
+    input wire [  `CM_DMA_RINGS-1:0] take_wb,
+    input wire [ `CM_DMA_RING_W-1:0] send_ring,
+    input wire [  `CM_DMA_RINGS-1:0] msg,
+    input wire [  `CM_DMA_RINGS-1:0] discard,
+    input wire                       stop_valid,
+    input wire [ `CM_DMA_RING_W-1:0] stop_ring,
+    input wire [`CM_DMA_CAUSE_W-1:0] stop_cause,
+    input wire [     `CM_PAGE_W-1:0] stop_page,
+    input wire [  `CM_DMA_RINGS-1:0] xlat_wait,
+
+    // RING STATE
+    output wire [`CM_DMA_RINGS-1:0] enabled,
+    output wire [`CM_DMA_RINGS-1:0] running,
+    output wire [`CM_DMA_RINGS-1:0] start,  // enable accepted, checks done this cycle
+    output wire [`CM_DMA_RINGS-1:0] shut,  // ring shut down in the previous cycle
+    output wire [`CM_DMA_RINGS-1:0] full,
+    output wire [`CM_DMA_RINGS*`CM_DMA_LINE_W-1:0] base_flat,
+    output wire [`CM_DMA_RINGS*`CM_RING_K_W-1:0] size_flat,
+    output wire [`CM_DMA_RINGS*`CM_RING_IDX_W-1:0] prod_flat,
+    output wire [`CM_DMA_RINGS*`CM_DMA_WB_ADDR_W-1:0] wb_flat,
+    output wire [`CM_DMA_RINGS*`CM_RING_THRESH_W-1:0] thresh_flat,
+    output wire [`CM_DMA_RINGS*`CM_DMA_STATUS_W-1:0] status_flat
 );
 
   // The shared include files hold more fields than one module uses.
@@ -56,45 +64,6 @@ module cm_dma_regs (
   localparam FAULT_LO_W = 32 - CM_DMA_PAGE_SHIFT;
   localparam [7:0] RING_REG_PAGE = CM_RING_BASE_LO[15:8];
   localparam [5:0] RING_REG_LAST = CM_RING_SHUTDOWNS[7:2];
-
-  input wire clk;
-  input wire rst_n;
-
-  // REGISTER BUS
-  input wire rb_valid;
-  input wire rb_write;
-  input wire [31:0] rb_wdata;
-  input wire [3:0] rb_be;
-  input wire [CM_FUNC_W-1:0] rb_func;
-  input wire [CM_RB_AW-1:0] rb_addr;
-  output wire read_hit;  // registered by the caller
-  output reg [31:0] read_data;
-
-  // RING EVENTS
-  input wire [NR-1:0] flr;
-  input wire [NR-1:0] take_data;
-  input wire [NR-1:0] take_wb;
-  input wire [RW-1:0] send_ring;
-  input wire [NR-1:0] msg;
-  input wire [NR-1:0] discard;
-  input wire stop_valid;
-  input wire [RW-1:0] stop_ring;
-  input wire [CM_DMA_CAUSE_W-1:0] stop_cause;
-  input wire [CM_PAGE_W-1:0] stop_page;
-  input wire [NR-1:0] xlat_wait;
-
-  // RING STATE
-  output wire [NR-1:0] enabled;
-  output wire [NR-1:0] running;
-  output wire [NR-1:0] start;  // enable accepted, checks done this cycle
-  output wire [NR-1:0] shut;  // ring shut down in the previous cycle
-  output wire [NR-1:0] full;
-  output wire [NR*BASE_W-1:0] base_flat;
-  output wire [NR*KW-1:0] size_flat;
-  output wire [NR*IW-1:0] prod_flat;
-  output wire [NR*WB_W-1:0] wb_flat;
-  output wire [NR*TW-1:0] thresh_flat;
-  output wire [NR*CM_DMA_STATUS_W-1:0] status_flat;
 
   reg     [        BASE_W-1:0] base_q     [0:NR-1];
   reg     [            KW-1:0] size_q     [0:NR-1];

@@ -1,42 +1,57 @@
 // Per-ring run state: entry in flight, translation flags, write-back and threshold counts.
+`include "cm_widths.vh"
+
 module cm_dma_ring (
-    clk,
-    rst_n,
-    enabled,
-    running,
-    start,
-    shut,
-    full,
-    flr,
-    bus_master,
-    ats,
-    avail,
-    prod_flat,
-    thresh_flat,
-    alloc,
-    entry_end,
-    take_data,
-    wb_pick,
-    wb_done,
-    wb_redo,
-    wb_redo_shut,
-    wb_redo_msg,
-    probe_load,
-    probe_hit,
-    probe_miss,
-    prefetch_load,
-    fill,
-    clear,
-    final_miss,
-    ready,
-    wb_due,
-    wb_msg0,
-    wb_msg1,
-    need_probe,
-    need_prefetch,
-    xlat_wait,
-    inflight,
-    wb_queued
+    input wire clk,
+    input wire rst_n,
+
+    // RING STATE
+    input wire [                  `CM_DMA_RINGS-1:0] enabled,
+    input wire [                  `CM_DMA_RINGS-1:0] running,
+    input wire [                  `CM_DMA_RINGS-1:0] start,
+    input wire [                  `CM_DMA_RINGS-1:0] shut,
+    input wire [                  `CM_DMA_RINGS-1:0] full,
+    input wire [                  `CM_DMA_RINGS-1:0] flr,
+    input wire [                  `CM_DMA_RINGS-1:0] bus_master,
+    input wire [                  `CM_DMA_RINGS-1:0] ats,
+    input wire [                  `CM_DMA_RINGS-1:0] avail,
+    // Only the entry index inside its page is used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [   `CM_DMA_RINGS*`CM_RING_IDX_W-1:0] prod_flat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`CM_DMA_RINGS*`CM_RING_THRESH_W-1:0] thresh_flat,
+
+    // ENTRY EVENTS
+    input wire [`CM_DMA_RINGS-1:0] alloc,
+    input wire [`CM_DMA_RINGS-1:0] entry_end,
+    input wire [`CM_DMA_RINGS-1:0] take_data,
+
+    // WRITE-BACK EVENTS
+    input wire [`CM_DMA_RINGS-1:0] wb_pick,
+    input wire [`CM_DMA_RINGS-1:0] wb_done,
+    input wire [`CM_DMA_RINGS-1:0] wb_redo,       // dropped for bus mastering off
+    input wire [`CM_DMA_RINGS-1:0] wb_redo_shut,
+    input wire [`CM_DMA_RINGS-1:0] wb_redo_msg,
+
+    // TRANSLATION EVENTS
+    input wire [`CM_DMA_RINGS-1:0] probe_load,
+    input wire [`CM_DMA_RINGS-1:0] probe_hit,
+    input wire [`CM_DMA_RINGS-1:0] probe_miss,
+    input wire [`CM_DMA_RINGS-1:0] prefetch_load,
+    input wire [`CM_DMA_RINGS-1:0] fill,
+    input wire [`CM_DMA_RINGS-1:0] clear,
+    input wire [`CM_DMA_RINGS-1:0] final_miss,
+
+    // REQUESTS
+    output wire [`CM_DMA_RINGS-1:0] ready,
+    output wire [`CM_DMA_RINGS-1:0] wb_due,
+    output wire [`CM_DMA_RINGS-1:0] wb_msg0,
+    output wire [`CM_DMA_RINGS-1:0] wb_msg1,
+    output wire [`CM_DMA_RINGS-1:0] need_probe,
+    output wire [`CM_DMA_RINGS-1:0] need_prefetch,
+    output wire [`CM_DMA_RINGS-1:0] xlat_wait,
+    output wire [`CM_DMA_RINGS-1:0] inflight,
+    output wire [`CM_DMA_RINGS-1:0] wb_queued
 );
 
   // The shared include files hold more fields than one module uses.
@@ -48,57 +63,6 @@ module cm_dma_ring (
   localparam NR = CM_DMA_RINGS;
   localparam IW = CM_RING_IDX_W;
   localparam TW = CM_RING_THRESH_W;
-
-  input wire clk;
-  input wire rst_n;
-
-  // RING STATE
-  input wire [NR-1:0] enabled;
-  input wire [NR-1:0] running;
-  input wire [NR-1:0] start;
-  input wire [NR-1:0] shut;
-  input wire [NR-1:0] full;
-  input wire [NR-1:0] flr;
-  input wire [NR-1:0] bus_master;
-  input wire [NR-1:0] ats;
-  input wire [NR-1:0] avail;
-  // Only the entry index inside its page is used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [NR*IW-1:0] prod_flat;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [NR*TW-1:0] thresh_flat;
-
-  // ENTRY EVENTS
-  input wire [NR-1:0] alloc;
-  input wire [NR-1:0] entry_end;
-  input wire [NR-1:0] take_data;
-
-  // WRITE-BACK EVENTS
-  input wire [NR-1:0] wb_pick;
-  input wire [NR-1:0] wb_done;
-  input wire [NR-1:0] wb_redo;  // dropped for bus mastering off
-  input wire [NR-1:0] wb_redo_shut;
-  input wire [NR-1:0] wb_redo_msg;
-
-  // TRANSLATION EVENTS
-  input wire [NR-1:0] probe_load;
-  input wire [NR-1:0] probe_hit;
-  input wire [NR-1:0] probe_miss;
-  input wire [NR-1:0] prefetch_load;
-  input wire [NR-1:0] fill;
-  input wire [NR-1:0] clear;
-  input wire [NR-1:0] final_miss;
-
-  // REQUESTS
-  output wire [NR-1:0] ready;
-  output wire [NR-1:0] wb_due;
-  output wire [NR-1:0] wb_msg0;
-  output wire [NR-1:0] wb_msg1;
-  output wire [NR-1:0] need_probe;
-  output wire [NR-1:0] need_prefetch;
-  output wire [NR-1:0] xlat_wait;
-  output wire [NR-1:0] inflight;
-  output wire [NR-1:0] wb_queued;
 
   localparam SINCE_W = 4;
   localparam [SINCE_W-1:0] WB_AFTER = CM_WB_ENTRIES;

@@ -1,45 +1,59 @@
 // Two staging buffers: pool requests, grant words, double-error discard and the final lookup.
+`include "cm_widths.vh"
+
 module cm_dma_stage (
-    clk,
-    rst_n,
-    alloc_valid,
-    alloc_ring,
-    alloc_iova,
-    alloc_ready,
-    dma_pool_req_valid,
-    pool_dma_req_ready,
-    dma_pool_req_func,
-    pool_dma_gnt_valid,
-    pool_dma_gnt_ok,
-    pool_dma_word_valid,
-    pool_dma_word_data,
-    pool_dma_word_bad,
-    ats,
-    kill_data,
-    ats_off,
-    final_valid,
-    final_ring,
-    final_page,
-    final_take,
-    final_answer,
-    an_hit,
-    an_untr,
-    an_addr,
-    queue_room,
-    final_reserve,
-    entry_valid,
-    entry_ring,
-    entry_buf,
-    entry_addr,
-    entry_at,
-    entry_numbered,
-    entry_killed,
-    release_valid,
-    release_buf,
-    buf_data,
-    entry_end,
-    discard,
-    final_miss
+    input wire clk,
+    input wire rst_n,
+
+    // ALLOCATION
+    input  wire                      alloc_valid,
+    input  wire [`CM_DMA_RING_W-1:0] alloc_ring,
+    input  wire [`CM_DMA_LINE_W-1:0] alloc_iova,
+    output wire                      alloc_ready,
+
+    // POOL MANAGER
+    output wire                  dma_pool_req_valid,
+    input  wire                  pool_dma_req_ready,
+    output wire [`CM_FUNC_W-1:0] dma_pool_req_func,
+    input  wire                  pool_dma_gnt_valid,
+    input  wire                  pool_dma_gnt_ok,
+    input  wire                  pool_dma_word_valid,
+    input  wire [`CM_WORD_W-1:0] pool_dma_word_data,
+    input  wire                  pool_dma_word_bad,
+
+    // RING STATE
+    input wire [`CM_DMA_RINGS-1:0] ats,
+    input wire [`CM_DMA_RINGS-1:0] kill_data,
+    input wire [`CM_DMA_RINGS-1:0] ats_off,
+
+    // FINAL LOOKUP
+    output wire                      final_valid,
+    output wire [`CM_DMA_RING_W-1:0] final_ring,
+    output wire [    `CM_PAGE_W-1:0] final_page,
+    input  wire                      final_take,
+    input  wire                      final_answer,
+    input  wire                      an_hit,
+    input  wire                      an_untr,
+    input  wire [    `CM_PAGE_W-1:0] an_addr,
+
+    // OUTPUT QUEUE
+    input  wire                                    queue_room,
+    output wire                                    final_reserve,
+    output reg                                     entry_valid,
+    output reg  [              `CM_DMA_RING_W-1:0] entry_ring,
+    output reg                                     entry_buf,
+    output reg  [              `CM_DMA_LINE_W-1:0] entry_addr,
+    output reg  [                `CM_DMA_AT_W-1:0] entry_at,
+    output reg                                     entry_numbered,
+    output reg                                     entry_killed,
+    input  wire                                    release_valid,
+    input  wire                                    release_buf,
+    output wire [`CM_DMA_BUFS*`CM_DMA_ENTRY_W-1:0] buf_data,
+
+    // EVENTS
+    output reg [`CM_DMA_RINGS-1:0] entry_end,
+    output reg [`CM_DMA_RINGS-1:0] discard,
+    output reg [`CM_DMA_RINGS-1:0] final_miss
 );
 
   // The shared include files hold more fields than one module uses.
@@ -52,59 +66,6 @@ module cm_dma_stage (
   localparam NR = CM_DMA_RINGS;
   localparam RW = CM_DMA_RING_W;
   localparam NB = CM_DMA_BUFS;
-
-  input wire clk;
-  input wire rst_n;
-
-  // ALLOCATION
-  input wire alloc_valid;
-  input wire [RW-1:0] alloc_ring;
-  input wire [CM_DMA_LINE_W-1:0] alloc_iova;
-  output wire alloc_ready;
-
-  // POOL MANAGER
-  output wire dma_pool_req_valid;
-  input wire pool_dma_req_ready;
-  output wire [CM_FUNC_W-1:0] dma_pool_req_func;
-  input wire pool_dma_gnt_valid;
-  input wire pool_dma_gnt_ok;
-  input wire pool_dma_word_valid;
-  input wire [CM_WORD_W-1:0] pool_dma_word_data;
-  input wire pool_dma_word_bad;
-
-  // RING STATE
-  input wire [NR-1:0] ats;
-  input wire [NR-1:0] kill_data;
-  input wire [NR-1:0] ats_off;
-
-  // FINAL LOOKUP
-  output wire final_valid;
-  output wire [RW-1:0] final_ring;
-  output wire [CM_PAGE_W-1:0] final_page;
-  input wire final_take;
-  input wire final_answer;
-  input wire an_hit;
-  input wire an_untr;
-  input wire [CM_PAGE_W-1:0] an_addr;
-
-  // OUTPUT QUEUE
-  input wire queue_room;
-  output wire final_reserve;
-  output reg entry_valid;
-  output reg [RW-1:0] entry_ring;
-  output reg entry_buf;
-  output reg [CM_DMA_LINE_W-1:0] entry_addr;
-  output reg [CM_DMA_AT_W-1:0] entry_at;
-  output reg entry_numbered;
-  output reg entry_killed;
-  input wire release_valid;
-  input wire release_buf;
-  output wire [NB*CM_DMA_ENTRY_W-1:0] buf_data;
-
-  // EVENTS
-  output reg [NR-1:0] entry_end;
-  output reg [NR-1:0] discard;
-  output reg [NR-1:0] final_miss;
 
   localparam STATE_W = 3;
   localparam COUNT_W = 2;

@@ -1,12 +1,13 @@
 // TLP header fields, codes and the TX arbiter's descriptor beats.
+`include "cm_widths.vh"
 
 // BEATS
 // A header beat holds DW0 in bits 31:0 up to DW3 in bits 127:96; a 3-DW header
 // leaves bits 127:96 zero. Fields inside a header DW use the Base Specification
 // numbering (Fmt in bits 31:29 of DW0). Payload bytes are little endian: the
 // byte at the lowest address sits in bits 7:0 of its DW.
-localparam CM_BEAT_W = 128;
-localparam CM_DW_W = 32;
+localparam CM_BEAT_W = `CM_BEAT_W;
+localparam CM_DW_W = `CM_DW_W;
 
 // FIELD WIDTHS
 localparam CM_LEN_W = 10;  // Length, in DW
@@ -16,21 +17,21 @@ localparam CM_CST_W = 3;
 localparam CM_ADDR_W = 64;
 
 // FLOW CONTROL
-localparam CM_CRED_HDR_W = 8;
-localparam CM_CRED_DATA_W = 12;
-localparam CM_NEED_W = 9;  // data credits of one TLP, 4 DW each
-localparam CM_SNAP_W = 8;  // posted TLPs counted by the TX arbiter
+localparam CM_CRED_HDR_W = `CM_CRED_HDR_W;
+localparam CM_CRED_DATA_W = `CM_CRED_DATA_W;
+localparam CM_NEED_W = `CM_NEED_W;  // data credits of one TLP, 4 DW each
+localparam CM_SNAP_W = `CM_SNAP_W;  // posted TLPs counted by the TX arbiter
 
 // TRANSLATION QUEUE ENTRY
 // An RX beat bound for the translation cache, with its function and framing.
 localparam CM_AQ_FUNC_LO = CM_BEAT_W;
 localparam CM_AQ_EOP = CM_AQ_FUNC_LO + 6;  // after the 6-bit function
 localparam CM_AQ_SOP = CM_AQ_EOP + 1;
-localparam CM_AQ_W = CM_AQ_SOP + 1;
+localparam CM_AQ_W = `CM_AQ_W;
 
 // TX ARBITER
-localparam CM_TXA_PORTS = 5;
-localparam CM_TXA_PORT_W = 3;
+localparam CM_TXA_PORTS = `CM_TXA_PORTS;
+localparam CM_TXA_PORT_W = `CM_TXA_PORT_W;
 
 // DW0
 localparam CM_H_FMT_HI = 31;

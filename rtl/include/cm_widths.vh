@@ -1,11 +1,11 @@
 // Port widths as macros, because a port list cannot see the localparams of
-// the module body. Each value must match its localparam in cm_defs.vh or
-// cm_tlp.vh.
+// the module body. The localparams of the same names are defined from these.
 `ifndef CM_WIDTHS_VH
 `define CM_WIDTHS_VH
 
 // FUNCTIONS
 `define CM_NFUNC 33
+`define CM_NVF 32
 `define CM_FUNC_W 6
 `define CM_RID_W 16
 `define CM_ERR_TYPE_W 3
@@ -32,7 +32,7 @@
 `define CM_POOL_BANKS 9
 `define CM_BANK_AW 11
 `define CM_TAKE_W 5
-`define CM_JOB_W 20
+`define CM_JOB_W (`CM_FUNC_W + `CM_POOL_AW + `CM_TAKE_W)
 
 // HELD READS
 `define CM_HRT_LIMIT_W 4
@@ -43,8 +43,8 @@
 `define CM_ATTR_W 3
 `define CM_LA_W 7
 `define CM_BC_W 12
-`define CM_RR_W 56
-`define CM_RI_W 62
+`define CM_RR_W (`CM_RD_LEN_W + `CM_BC_W + `CM_LA_W + `CM_ATTR_W + `CM_TC_W + `CM_TAG_W + `CM_RID_W)
+`define CM_RI_W (`CM_RR_W + `CM_FUNC_W)
 
 // TLP BEATS AND CREDITS
 `define CM_BEAT_W 128
@@ -55,7 +55,27 @@
 `define CM_SNAP_W 8
 `define CM_TXA_PORTS 5
 `define CM_TXA_PORT_W 3
-`define CM_AQ_W 136
+`define CM_AQ_W (`CM_BEAT_W + `CM_FUNC_W + 2)  // beat, function, eop, sop
+
+// DMA RING ENGINE
+`define CM_RING_K_W 4
+`define CM_RING_IDX_W 14
+`define CM_RING_THRESH_W 15
+`define CM_ENTRY_BYTES 64
+`define CM_WSEQ_W 8
+`define CM_PAGE_W 52
+`define CM_DMA_RINGS `CM_NVF
+`define CM_DMA_RING_W 5
+`define CM_DMA_LINE_LO 6
+`define CM_DMA_WB_LO 3
+`define CM_DMA_LINE_W (64 - `CM_DMA_LINE_LO)
+`define CM_DMA_WB_ADDR_W (64 - `CM_DMA_WB_LO)
+`define CM_DMA_CAUSE_W 3
+`define CM_DMA_STATUS_W 5
+`define CM_DMA_AT_W 2
+`define CM_DMA_BUFS 2
+`define CM_DMA_ENTRY_W (`CM_ENTRY_BYTES * 8)
+`define CM_DMA_LK_KIND_W 2
 
 // REGISTER BUS
 `define CM_RB_UNITS 8
