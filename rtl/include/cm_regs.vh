@@ -1,11 +1,12 @@
 // Register map: byte offsets inside a function's BAR0.
+`include "cm_widths.vh"
 
 // BAR REGIONS
 localparam CM_PF_BAR_AW = 16;  // 64 KiB
 localparam CM_VF_BAR_AW = 14;  // 16 KiB
 localparam CM_RB_AW = 16;
-localparam CM_RB_UNITS = 8;  // units that answer on the register bus
-localparam CM_RB_DATA_W = 64;  // payload of one access, up to 2 DW
+localparam CM_RB_UNITS = `CM_RB_UNITS;  // units that answer on the register bus
+localparam CM_RB_DATA_W = `CM_RB_DATA_W;  // payload of one access, up to 2 DW
 localparam CM_REGION_REGS = 16'h0000;
 localparam CM_REGION_WINDOW = 16'h1000;
 localparam CM_REGION_MSIX = 16'h2000;
