@@ -41,7 +41,11 @@ module cm_dma_chk (
     input logic [31:0] wb_done,
     input logic [31:0] wb_queued,
     input logic        wb_hold_q,
-    input logic [ 4:0] wb_hold_ring_q
+    input logic [ 4:0] wb_hold_ring_q,
+    input logic [31:0] alloc,
+    input logic [31:0] inflight,
+    input logic [31:0] stage_discard,
+    input logic [31:0] out_discard
 );
 
   `include "cm_tlp.vh"
@@ -201,9 +205,36 @@ module cm_dma_chk (
       (wb_queued & cancelled & $past(cancelled)) == 32'd0)
   else $error("cm_dma: write-back still counted as queued in FLR or disable (%h)", $sampled(wb_queued & cancelled));
 
+  // A pick taken as the FLR is registered can still be held when the FLR is
+  // reported done. That is allowed, because the held pick is already
+  // cancelled (it never reaches the queue) and it is gone in the next cycle.
   a_wb_hold_flr_done :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_hold_q |-> !dma_flr_done[wb_hold_ring_q+6'd1])
-  else $error("cm_dma: VF %0d FLR done with its write-back pick still held", $sampled(wb_hold_ring_q) + 1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_hold_q && dma_flr_done[wb_hold_ring_q+6'd1] |->
+      cancelled[wb_hold_ring_q] && !wb_pick[wb_hold_ring_q] ##1 !wb_hold_q)
+  else $error("cm_dma: VF %0d FLR done with a live write-back pick held", $sampled(wb_hold_ring_q) + 1);
+
+  // DISCARDS OF AN FLR
+  // An entry out when its ring's FLR starts is dropped by it. Its drop may
+  // come after the FLR ends, but it must not count in the cleared
+  // RING_DISCARDS. A drop counts a cycle after the event, so the FLR is
+  // judged then. The ring's next entry ends the mark.
+  logic [31:0] flr_entry_q;
+  logic [31:0] discard_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flr_entry_q <= '0;
+      discard_q   <= '0;
+    end else begin
+      flr_entry_q <= (flr_entry_q | (flr_q & inflight)) & ~alloc;
+      discard_q   <= stage_discard | out_discard;
+    end
+  end
+
+  a_flr_discard_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) (discard_q & flr_entry_q & ~flr_q) == 32'd0)
+  else $error("cm_dma: entry dropped by an FLR counted as a discard (%h)", $sampled(discard_q & flr_entry_q & ~flr_q));
 
   wire [5:0] port_func = dma_txa_data[CM_PD_FUNC_LO+:6];
   wire [4:0] port_ring = 5'(port_func - 6'd1);
@@ -319,7 +350,11 @@ bind cm_dma cm_dma_chk u_cm_dma_chk (
     .wb_done           (wb_done),
     .wb_queued         (wb_queued),
     .wb_hold_q         (wb_hold_q),
-    .wb_hold_ring_q    (wb_hold_ring_q)
+    .wb_hold_ring_q    (wb_hold_ring_q),
+    .alloc             (alloc),
+    .inflight          (inflight),
+    .stage_discard     (stage_discard),
+    .out_discard       (out_discard)
 );
 
 bind cm_dma_stage cm_dma_stage_chk u_cm_dma_stage_chk (
