@@ -362,3 +362,13 @@ translation cache were joined to the block.
        once, also in the pick register, and its later drop neither ends nor
        repeats a write-back of the next enable.
      - rec_msix_early_late
+   * - I6
+     - With posted credits held, the FLR of a VF whose only entry was
+       dropped while it waited in the ring engine behind another VF's write
+       ended only when the credits came back, up to 9,038 cycles after
+       ``flr_req``.
+     - serious
+     - A dropped entry that is not being sent no longer holds the FLR. The
+       ring stays in flight until the entry leaves, so a new entry cannot
+       overlap it, and the late drop is not counted in RING_DISCARDS.
+     - rec_flr_queued_drop_late

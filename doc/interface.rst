@@ -992,6 +992,13 @@ Bus mastering off by itself changes neither RING_STATUS bit 0 nor the
 cause. With ATS enabled bit 4 reads 1 while it is off, because the ring forgets the translation of
 its current page and probes again once bus mastering returns.
 
+An FLR drops the function's ring writes as a disable does, but it does not
+wait for a dropped write that is queued in the engine behind another
+function's TLP. That write leaves the engine later without being sent, and
+until then the ring takes no new entry, even when it is enabled again. A
+ring write still in the engine when the FLR starts is not counted in
+RING_DISCARDS, even if it leaves after ``flr_req`` falls.
+
 MSI-X
 =====
 
@@ -1596,7 +1603,8 @@ DMA ring engine, MSI-X and function control
 event pulse, no ready. ``sfe_health_event`` is PF vector 0 and
 ``ctl_msix_err`` (pulse) PF vector 1. ``dma_flr_done[32:0]`` marks functions
 with no ring work left in the engine (nothing staged, numbered or waiting to
-be sent) while ``ctl_flr_busy`` is set, and ``msix_flr_done[32:0]`` marks
+be sent, apart from dropped ring writes that wait behind another function's
+TLP) while ``ctl_flr_busy`` is set, and ``msix_flr_done[32:0]`` marks
 functions in FLR with no message on the port to the TX arbiter. A write or
 message whose first beat the arbiter has taken is finished before either
 rises. Function control waits for both.

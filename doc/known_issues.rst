@@ -11,18 +11,7 @@ Failing tests
 A test listed here may fail without failing ``make test``; the test runner
 reads this list.
 
-- ``rec_flr_queued_drop_late``: the FLR of a VF whose only entry waits in
-  the ring engine behind another VF's write ends only after the posted
-  credits return, 6,032 to 9,038 cycles after ``flr_req``, although nothing
-  of the VF is in the TX arbiter. The specification bounds an FLR at 4,000
-  cycles.
-- ``rec_flr_inflight_ats``: the ring engine checker reports that VF 5's FLR
-  ended with its write-back pick still held (``a_wb_hold_flr_done``) in
-  round 6, where ``flr_req`` comes 42 cycles after the doorbell. The host
-  model and the entropy check find nothing wrong in the same run. The
-  failure depends on the random streams: the same test passed before the
-  queue monitors of the newer recovery tests were added to the bench, and
-  with seeds 70 and 71.
+No test fails at present.
 
 Features not built
 ==================
@@ -69,12 +58,12 @@ Targets not met or not measured
 - The 4,000-cycle FLR bound likewise assumes that posted credits return.
   A function with a TLP already taken by the TX arbiter must wait for it
   (about 4,510 cycles in ``rec_msix_early_late``, where credits come back
-  after 4,500). A dropped ring write still holds its function's FLR until
-  it reaches the head of the ring engine's output queue, so a ring write
-  queued behind another function's TLP that waits for credits holds the
-  FLR as well. ``rec_flr_queued_drop`` returns the credits within 3,500
-  cycles and its FLRs end within 3,525, while ``rec_flr_queued_drop_late``
-  fails (see above).
+  after 4,500). The FLR of a function with nothing in the TX arbiter does
+  not wait for credits, even when a dropped ring write of the function is
+  queued in the ring engine behind another function's TLP. In
+  ``rec_flr_queued_drop_late`` the credits return 6,000 or 9,000 cycles
+  after ``flr_req`` and the FLRs end within 534. Until that write leaves
+  the engine, the ring takes no new entry.
 - The FLR share tests judge each VF over 1,105,920 cycles from ``flr_req``,
   in which a weight-1 VF expects 30 blocks. The loss from ``flr_req`` to
   ``flr_done`` alone is printed but not judged, because most VFs get no

@@ -269,7 +269,9 @@ module cm_dma (
   wire [NR-1:0] need_probe;
   wire [NR-1:0] need_prefetch;
   wire [NR-1:0] inflight;
+  wire [NR-1:0] entry_dead;
   wire [NR-1:0] wb_queued;
+  wire [NR-1:0] ring_idle;
 
   cm_dma_ring u_ring (
       .clk          (clk),
@@ -628,6 +630,7 @@ module cm_dma (
       .ats_off       (ats_off),
       .kill_wb       (kill_wb),
       .cancel_wb     (cancel_wb),
+      .flr           (flr_q),
       .buf_data      (buf_data),
       .dma_txa_valid (dma_txa_valid),
       .txa_dma_ready (txa_dma_ready),
@@ -644,6 +647,7 @@ module cm_dma (
       .take_wb       (take_wb),
       .entry_end     (out_end),
       .discard       (out_discard),
+      .entry_dead    (entry_dead),
       .wb_done       (wb_done),
       .wb_redo       (wb_redo),
       .wb_redo_shut  (wb_redo_shut),
@@ -654,10 +658,15 @@ module cm_dma (
 
   // FUNCTION STATUS
   // FLR is only reported done with the registered busy bit also set, so an
-  // entry scheduled in the cycle FLR arrives is already counted as work.
+  // entry scheduled in the cycle FLR arrives is already counted as work. A
+  // dropped entry queued behind another function's write does not hold the
+  // FLR, though the ring stays in flight until it leaves, so a ring enabled
+  // again cannot stage a new entry over it.
   reg [NR:0] flr_done_q;
   reg [NR:0] pool_ring_on_q;
   reg [NR:0] atc_ring_on_q;
+
+  assign ring_idle = (~inflight | entry_dead) & ~wb_queued;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -665,7 +674,7 @@ module cm_dma (
       pool_ring_on_q <= {(NR + 1) {1'b0}};
       atc_ring_on_q  <= {(NR + 1) {1'b0}};
     end else begin
-      flr_done_q     <= {flr_q & ctl_flr_busy[NR:1] & ~inflight & ~wb_queued, ctl_flr_busy[0]};
+      flr_done_q     <= {flr_q & ctl_flr_busy[NR:1] & ring_idle, ctl_flr_busy[0]};
       pool_ring_on_q <= {enabled & running & ~full & ~flr_q, 1'b0};
       atc_ring_on_q  <= {enabled & running & ~flr_q, 1'b0};
     end

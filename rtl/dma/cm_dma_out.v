@@ -23,6 +23,7 @@ module cm_dma_out (
     ats_off,
     kill_wb,
     cancel_wb,
+    flr,
     buf_data,
     dma_txa_valid,
     txa_dma_ready,
@@ -39,6 +40,7 @@ module cm_dma_out (
     take_wb,
     entry_end,
     discard,
+    entry_dead,
     wb_done,
     wb_redo,
     wb_redo_shut,
@@ -86,6 +88,7 @@ module cm_dma_out (
   input wire [NR-1:0] ats_off;  // numbered writes drop, untranslated ones may go
   input wire [NR-1:0] kill_wb;
   input wire [NR-1:0] cancel_wb;  // write-back dropped with no redo
+  input wire [NR-1:0] flr;
   input wire [CM_DMA_BUFS*CM_DMA_ENTRY_W-1:0] buf_data;
 
   // TX ARBITER, POSTED
@@ -108,6 +111,7 @@ module cm_dma_out (
   output reg [NR-1:0] take_wb;
   output reg [NR-1:0] entry_end;
   output reg [NR-1:0] discard;
+  output reg [NR-1:0] entry_dead;  // the ring's entry is dropped but still queued
   output reg [NR-1:0] wb_done;
   output reg [NR-1:0] wb_redo;
   output reg [NR-1:0] wb_redo_shut;
@@ -138,6 +142,7 @@ module cm_dma_out (
   reg [DEPTH-1:0] msg1_q;
   reg [DEPTH-1:0] killed_q;
   reg [DEPTH-1:0] cancel_q;
+  reg [DEPTH-1:0] flr_seen_q;  // queued during an FLR of its function
   reg [NR-1:0] cancel_wb_q;
   reg [DEPTH-1:0] used_q;
   reg [PTR_W-1:0] wr_ptr_q;
@@ -203,6 +208,7 @@ module cm_dma_out (
       count_q  <= {COUNT_W{1'b0}};
       killed_q <= {DEPTH{1'b0}};
       cancel_q <= {DEPTH{1'b0}};
+      flr_seen_q <= {DEPTH{1'b0}};
       cancel_wb_q <= {NR{1'b0}};
       used_q   <= {DEPTH{1'b0}};
       is_wb_q  <= {DEPTH{1'b0}};
@@ -227,6 +233,9 @@ module cm_dma_out (
         if (used_q[i] && is_wb_q[i] && cancel_wb_q[ring_q[i]]) begin
           cancel_q[i] <= 1'b1;
         end
+        if (used_q[i] && flr[ring_q[i]]) begin
+          flr_seen_q[i] <= 1'b1;
+        end
       end
 
       if (push) begin
@@ -244,6 +253,7 @@ module cm_dma_out (
         msg1_q[wr_ptr_q] <= !stage_valid && wb_msg1;
         killed_q[wr_ptr_q] <= stage_valid && stage_killed;
         cancel_q[wr_ptr_q] <= 1'b0;
+        flr_seen_q[wr_ptr_q] <= 1'b0;
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       if (pop) begin
@@ -331,6 +341,8 @@ module cm_dma_out (
   // ring's own clear, so the late copy and the mark are enough.
   wire head_cancel = cancel_q[head] || cancel_wb_q[head_ring];
 
+  // A write queued while its function was in FLR is not counted as a discard,
+  // because the FLR cleared the count and the drop may come after it ends.
   assign release_valid = pop && !head_wb;
   assign release_buf   = buf_q[head];
 
@@ -345,7 +357,7 @@ module cm_dma_out (
     wb_redo_msg  = {NR{1'b0}};
     if (pop && !head_wb) begin
       take_data[head_ring] = take;
-      discard[head_ring]   = drop;
+      discard[head_ring]   = drop && !flr_seen_q[head];
       entry_end[head_ring] = 1'b1;
     end
     if (pop && head_wb) begin
@@ -356,6 +368,21 @@ module cm_dma_out (
       wb_redo[head_ring]      = drop;
       wb_redo_shut[head_ring] = drop && msg1_q[head];
       wb_redo_msg[head_ring]  = drop && msg0_q[head];
+    end
+  end
+
+  // DEAD ENTRIES
+  // A killed write never starts, so unless it is the head being sent it only
+  // waits to be dropped at the head. A ring has one entry out at a time, so
+  // the bit covers all its data in the queue.
+  integer s;
+
+  always @(*) begin
+    entry_dead = {NR{1'b0}};
+    for (s = 0; s < DEPTH; s = s + 1) begin
+      if (used_q[s] && !is_wb_q[s] && killed_q[s] && !(active_q && head == s[PTR_W-1:0])) begin
+        entry_dead[ring_q[s]] = 1'b1;
+      end
     end
   end
 
