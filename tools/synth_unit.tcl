@@ -37,6 +37,51 @@ foreach line [split [read $fh] "\n"] {
 }
 close $fh
 
+# PORT CLASSES
+# Each output bit is "through" when an input port other than clk and rst_n
+# reaches it, "logic" when only registers do but through a gate other than a
+# buffer or an inverter, and "registered" otherwise. An SRAM macro counts as a
+# register. Each line gives the worst setup slack at the port, and the
+# through lines the inputs as well. Input ports follow with their slack.
+proc port_report {file_name} {
+  foreach cell [all_registers -cells] {
+    set state([get_full_name $cell]) 1
+  }
+  set fh [open $file_name w]
+  foreach port [all_outputs] {
+    set name [get_full_name $port]
+    set inputs {}
+    foreach start [get_fanin -to $port -startpoints_only] {
+      set start_name [get_full_name $start]
+      if {[string first / $start_name] < 0 && $start_name ne "clk" && $start_name ne "rst_n"} {
+        lappend inputs $start_name
+      }
+    }
+    set gates 0
+    foreach cell [get_fanin -to $port -only_cells] {
+      if {[get_property $cell is_buffer] || [get_property $cell is_inverter]} {
+        continue
+      }
+      if {[info exists state([get_full_name $cell])] || [get_property $cell is_macro]} {
+        continue
+      }
+      incr gates
+    }
+    set slack [format %.1f [get_property $port slack_max]]
+    if {[llength $inputs] > 0} {
+      puts $fh "through $name $slack $gates [lsort $inputs]"
+    } elseif {$gates > 0} {
+      puts $fh "logic $name $slack $gates"
+    } else {
+      puts $fh "registered $name $slack 0"
+    }
+  }
+  foreach port [all_inputs -no_clocks] {
+    puts $fh "input [get_full_name $port] [format %.1f [get_property $port slack_max]]"
+  }
+  close $fh
+}
+
 # READ AND BUILD
 read_liberty -dont_use $dont_use {*}$libs
 set rtl_options [list -top $top -language 1364-2005]
@@ -61,6 +106,7 @@ report_estimate -path_count 3 > $out_dir/estimate.txt
 report_checks -path_count 20 -format end > $out_dir/endpoints.txt
 report_checks -path_count 20000 -format end > $out_dir/endpoints_all.txt
 report_design_area > $out_dir/area.txt
+port_report $out_dir/ports.txt
 report_cell_usage > $out_dir/cells.txt
 report_wns
 report_tns
