@@ -1,14 +1,86 @@
 # Times in ps, the unit of the ASAP7 libraries
 set clk_period 2083
-set input_max [expr {0.30 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
-set output_max [expr {0.30 * $clk_period}]
-set output_min 0
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+# The design's name reads as an object in synthesis and as a string in the
+# router.
+set design [current_design]
+catch {set design [get_name $design]}
+
+proc ports_named {names} {
+  set found {}
+  foreach name $names {
+    foreach port [get_ports -quiet $name] {
+      lappend found $port
+    }
+  }
+  return $found
+}
+
+proc port_budget {ports input_share output_share} {
+  global clk_period
+  foreach port $ports {
+    if {[get_property $port direction] eq "input"} {
+      set_input_delay -max [expr {$input_share * $clk_period}] -clock clk $port
+    } else {
+      set_output_delay -max [expr {$output_share * $clk_period}] -clock clk $port
+    }
+  }
+}
+
+# CONTROLLER BUDGET
+# The ports of cm_top meet the controller, which takes 30 % of the period on
+# each side.
+if {$design eq "cm_top"} {
+  set data_inputs [all_inputs -no_clocks]
+  set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $data_inputs
+  set_input_delay -min [expr {0.05 * $clk_period}] -clock clk $data_inputs
+  set_output_delay -max [expr {0.30 * $clk_period}] -clock clk [all_outputs]
+  set_output_delay -min 0 -clock clk [all_outputs]
+}
+
+# UNIT BUDGETS
+# A unit port has the name of the top-level net it sits on, so one rule by
+# name sets both ends of every net. On every net the sender's output delay and
+# the receiver's input delay add up to 110 % of the period, which leaves 10 %
+# (208 ps) to the wire and its buffers. Most unit outputs leave a register, so
+# a sender keeps 20 % and its receiver gets 70 %. The minimum delays agree as
+# well: an output holds for 1 % of the period, and a receiver counts on no more.
+# The synthesis constraints carry the same budgets, so change both together.
+if {$design ne "cm_top"} {
+  set data_inputs [all_inputs -no_clocks]
+  set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $data_inputs
+  set_input_delay -min [expr {0.01 * $clk_period}] -clock clk $data_inputs
+  set_output_delay -max [expr {0.80 * $clk_period}] -clock clk [all_outputs]
+  set_output_delay -min [expr {-0.01 * $clk_period}] -clock clk [all_outputs]
+
+  # Nets on a port of cm_top. The controller's 30 % and the wire leave the
+  # unit 60 % of the period.
+  port_budget [ports_named {
+    rx_valid rx_ready rx_sop rx_eop rx_data rx_func rx_np_ok
+    tx_valid tx_ready tx_sop tx_eop tx_data
+    cred_ph_limit cred_pd_limit cred_nph_limit cred_npd_limit cred_cplh_limit cred_cpld_limit
+    cred_ph_inf cred_pd_inf cred_nph_inf cred_npd_inf cred_cplh_inf cred_cpld_inf
+    flr_req flr_done bus_master_en msix_en msix_fmask
+    vf_enable num_vfs pf_rid first_vf_offset vf_stride
+    err_valid err_ready err_func err_type err_hdr_valid err_overflow err_hdr
+    src_bit src_valid
+  }] 0.40 0.40
+
+  # Outputs read through a multiplexer, such as the head of a queue, and
+  # outputs that an input of the same unit reaches through logic, mostly a
+  # ready that answers a valid in the same cycle. The period is split evenly
+  # between the two units. A through path gets 15 %, because its input
+  # arrives at 30 % like any other.
+  port_budget [ports_named {
+    rxd_txa_sop rxd_txa_eop rxd_txa_data
+    rxd_atc_valid rxd_atc_sop rxd_atc_eop rxd_atc_data rxd_atc_func
+    rxd_hrt_func rxd_hrt_rid rxd_hrt_tag rxd_hrt_tc rxd_hrt_attr rxd_hrt_len
+    rxd_hrt_la rxd_hrt_bc rxd_hrt_arrival
+    dma_txa_sop dma_txa_eop dma_txa_data pool_hrt_level
+    cnd_sfe_blk_take pool_dma_req_ready dma_flr_done
+    txa_dma_ready txa_msix_ready txa_atc_inv_ready
+  }] 0.55 0.55
+}
+
