@@ -46,14 +46,16 @@ if {$design eq "cm_top"} {
 # the receiver's input delay add up to 110 % of the period, which leaves 10 %
 # (208 ps) to the wire and its buffers. Most unit outputs leave a register, so
 # a sender keeps 20 % and its receiver gets 70 %. The minimum delays agree as
-# well: an output holds for 1 % of the period, and a receiver counts on no more.
+# well: an output holds for 4 % of the period (83 ps), and a receiver counts on
+# no more. A unit's clock tree reaches its flops about 55 ps after the clock pin
+# at the fast corner, so a registered output holds for about 100 ps.
 # The layout constraints carry the same budgets, so change both together.
 if {$design ne "cm_top"} {
   set data_inputs [all_inputs -no_clocks]
   set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $data_inputs
-  set_input_delay -min [expr {0.01 * $clk_period}] -clock clk $data_inputs
+  set_input_delay -min [expr {0.04 * $clk_period}] -clock clk $data_inputs
   set_output_delay -max [expr {0.80 * $clk_period}] -clock clk [all_outputs]
-  set_output_delay -min [expr {-0.01 * $clk_period}] -clock clk [all_outputs]
+  set_output_delay -min [expr {-0.04 * $clk_period}] -clock clk [all_outputs]
 
   # Nets on a port of cm_top. The controller's 30 % and the wire leave the
   # unit 60 % of the period.
@@ -78,7 +80,7 @@ if {$design ne "cm_top"} {
     rxd_atc_valid rxd_atc_sop rxd_atc_eop rxd_atc_data rxd_atc_func
     rxd_hrt_func rxd_hrt_rid rxd_hrt_tag rxd_hrt_tc rxd_hrt_attr rxd_hrt_len
     rxd_hrt_la rxd_hrt_bc rxd_hrt_arrival
-    dma_txa_sop dma_txa_eop dma_txa_data pool_hrt_level
+    dma_txa_sop dma_txa_eop dma_txa_data pool_hrt_level sfe_cnd_blk_data
     cnd_sfe_blk_take pool_dma_req_ready dma_flr_done
     txa_dma_ready txa_msix_ready txa_atc_inv_ready
   }] 0.55 0.55
