@@ -95,6 +95,7 @@ module cm_atc (
   wire          cpl_valid;
   wire [   5:0] cpl_func;
   wire [   9:0] cpl_tag;
+  wire [   7:0] cpl_hot;
   wire [   2:0] cpl_status;
   wire          cpl_write;
   wire          cpl_untr;
@@ -123,6 +124,7 @@ module cm_atc (
       .cpl_valid (cpl_valid),
       .cpl_func  (cpl_func),
       .cpl_tag   (cpl_tag),
+      .cpl_hot   (cpl_hot),
       .cpl_status(cpl_status),
       .cpl_write (cpl_write),
       .cpl_untr  (cpl_untr),
@@ -241,6 +243,7 @@ module cm_atc (
       .cpl_valid    (cpl_valid),
       .cpl_func     (cpl_func),
       .cpl_tag      (cpl_tag),
+      .cpl_hot      (cpl_hot),
       .cpl_status   (cpl_status),
       .cpl_write    (cpl_write),
       .cpl_untr     (cpl_untr),

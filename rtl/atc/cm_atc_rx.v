@@ -14,6 +14,7 @@ module cm_atc_rx (
     output reg         cpl_valid,
     output reg [  5:0] cpl_func,
     output reg [  9:0] cpl_tag,
+    output reg [  7:0] cpl_hot,     // slot of the tag, one-hot
     output reg [  2:0] cpl_status,
     output reg         cpl_write,   // data present and W set
     output reg         cpl_untr,
@@ -121,6 +122,7 @@ module cm_atc_rx (
     if (cpl_now) begin
       cpl_func   <= func_now;
       cpl_tag    <= {hdr[CM_H_T9], hdr[CM_H_T8], hdr[64+CM_H_TAG_HI:64+CM_H_TAG_LO]};
+      cpl_hot    <= 8'd1 << hdr[64+CM_H_TAG_LO+:CM_ATC_SLOT_W];
       cpl_status <= hdr[32+CM_H_CST_HI:32+CM_H_CST_LO];
       cpl_write  <= data_now && data_low[CM_XC_W];
       cpl_untr   <= data_low[CM_XC_U];

@@ -12,6 +12,7 @@ module cm_atc_slots (
     input  wire         cpl_valid,
     input  wire [  5:0] cpl_func,
     input  wire [  9:0] cpl_tag,
+    input  wire [  7:0] cpl_hot,
     input  wire [  2:0] cpl_status,
     input  wire         cpl_write,
     input  wire         cpl_untr,
@@ -212,7 +213,7 @@ module cm_atc_slots (
 
   always @(*) begin
     for (s = 0; s < NS; s = s + 1) begin
-      cpl_vec[s]    = cpl_valid && (cpl_slot == s[SLW-1:0]);
+      cpl_vec[s]    = cpl_valid && cpl_hot[s];
       expire_vec[s] = to_fire && (to_slot == s[SLW-1:0]);
     end
   end
