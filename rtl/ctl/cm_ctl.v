@@ -134,8 +134,22 @@ module cm_ctl (
   end
 
   // ERROR COUNTERS
+  // A record is counted one cycle after it leaves, because err_ready comes
+  // from the controller late in the cycle.
   reg [31:0] ctl_sent_q;
   reg [31:0] ctl_ovf_q;
+  reg        sent_q;
+  reg        ovf_sent_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q     <= 1'b0;
+      ovf_sent_q <= 1'b0;
+    end else begin
+      sent_q     <= err_valid && err_ready;
+      ovf_sent_q <= err_valid && err_ready && err_overflow;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,9 +158,9 @@ module cm_ctl (
     end else if (ctl_flr_busy[0]) begin
       ctl_sent_q <= 32'b0;
       ctl_ovf_q  <= 32'b0;
-    end else if (err_valid && err_ready) begin
+    end else if (sent_q) begin
       ctl_sent_q <= ctl_sent_q + 1'b1;
-      if (err_overflow) begin
+      if (ovf_sent_q) begin
         ctl_ovf_q <= ctl_ovf_q + 1'b1;
       end
     end

@@ -357,22 +357,30 @@ module cm_sfe_src (
   end
 
   // STATISTICS
+  // Drops and quarantines are counted one cycle after the event, because
+  // both hang on the conditioner's take, which arrives late in the cycle.
   reg [31:0] samples_q;
   reg [31:0] fails_q;
   reg [31:0] drops_q;
   reg [31:0] quars_q;
+  reg        drop_event_q;
+  reg        quar_event_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      samples_q <= 32'd0;
-      fails_q   <= 32'd0;
-      drops_q   <= 32'd0;
-      quars_q   <= 32'd0;
+      samples_q    <= 32'd0;
+      fails_q      <= 32'd0;
+      drops_q      <= 32'd0;
+      quars_q      <= 32'd0;
+      drop_event_q <= 1'b0;
+      quar_event_q <= 1'b0;
     end else begin
+      drop_event_q <= drop_event;
+      quar_event_q <= quar_event;
       if (sample) samples_q <= samples_q + 1'b1;
       if (fail) fails_q <= fails_q + 1'b1;
-      if (drop_event) drops_q <= drops_q + 1'b1;
-      if (quar_event) quars_q <= quars_q + 1'b1;
+      if (drop_event_q) drops_q <= drops_q + 1'b1;
+      if (quar_event_q) quars_q <= quars_q + 1'b1;
     end
   end
 
