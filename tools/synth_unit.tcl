@@ -92,6 +92,12 @@ read_rtl {*}$rtl_options {*}$sources
 set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc
+# On the whole design the slack estimate that synthesis aims at and the timing
+# report part by up to about 100 ps on the deepest paths. SYNTH_AIM sets the
+# share of the period that synthesis aims at, to keep that much in hand.
+if {[info exists ::env(SYNTH_AIM)] && $::env(SYNTH_AIM) ne ""} {
+  set_layout_estimate -figures [list aim $::env(SYNTH_AIM)]
+}
 if {$stages_dir ne ""} {
   synthesize -stages $stages_dir
 } else {
