@@ -51,6 +51,12 @@ if {$design eq "cm_top"} {
 # at the fast corner, so a registered output holds for about 100 ps.
 # The layout constraints carry the same budgets, so change both together.
 if {$design ne "cm_top"} {
+  # The clock tree of a unit reaches its flops about 200 ps after the clock pin
+  # at the slow corner (117 ps in cm_ctl, 219 ps in cm_atc), which counts
+  # against every output and for every input. Synthesis is told so, because it
+  # times with ideal clocks. Once the tree is built, its own delay counts.
+  set_clock_latency 200 [get_clocks clk]
+
   set data_inputs [all_inputs -no_clocks]
   set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $data_inputs
   set_input_delay -min [expr {0.04 * $clk_period}] -clock clk $data_inputs
