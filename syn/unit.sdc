@@ -64,7 +64,8 @@ if {$design ne "cm_top"} {
   set_output_delay -min [expr {-0.04 * $clk_period}] -clock clk [all_outputs]
 
   # Nets on a port of cm_top. The controller's 30 % and the wire leave the
-  # unit 60 % of the period.
+  # unit 60 % of the period. ats_en is not among them, because cm_top registers
+  # it before the units.
   port_budget [ports_named {
     rx_valid rx_ready rx_sop rx_eop rx_data rx_func rx_np_ok
     tx_valid tx_ready tx_sop tx_eop tx_data
@@ -80,7 +81,8 @@ if {$design ne "cm_top"} {
   # outputs that an input of the same unit reaches through logic, mostly a
   # ready that answers a valid in the same cycle. The period is split evenly
   # between the two units. A through path gets 15 %, because its input
-  # arrives at 30 % like any other.
+  # arrives at 30 % like any other, so an input that reaches a listed output
+  # must not be listed itself.
   port_budget [ports_named {
     rxd_txa_sop rxd_txa_eop rxd_txa_data
     rxd_atc_valid rxd_atc_sop rxd_atc_eop rxd_atc_data rxd_atc_func
