@@ -869,7 +869,8 @@ CND_CTRL write, so the digests of the drained windows reach the pools while
 bit 3 reads 0. KAT_PASS and KAT_FAIL keep
 the last result until the next test starts. A KAT_RUN write while a test
 runs is ignored. CND_DIGESTS and CND_QDROPS count one cycle after their
-event.
+event. SRC_DROPS and SRC_QUARS also count one cycle after their event, and
+GLB_ERR_SENT and GLB_ERR_OVF count a record one cycle after it leaves.
 
 Pool manager
 ============
