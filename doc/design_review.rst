@@ -372,3 +372,16 @@ translation cache were joined to the block.
        ring stays in flight until the entry leaves, so a new entry cannot
        overlap it, and the late drop is not counted in RING_DISCARDS.
      - rec_flr_queued_drop_late
+   * - I7
+     - Unit constraints gave every unit input and output 30% of the period,
+       so a path that left one unit late and entered the next late passed
+       both unit layouts and missed the clock on the chip (cache completion
+       tag into a request slot's function register, 1.8 ps short in
+       whole-design synthesis).
+     - serious
+     - Port budgets by net name that add up to one period with 10% left for
+       the wire, set once in the unit constraints. The cache registers the
+       one-hot slot beside the completion tag. Source drop and quarantine
+       counts and the sent-record counts of the error queue count one cycle
+       after their event.
+     - ``make synth``, ``make synth-unit`` for every unit, ``make pnr``
