@@ -1,3 +1,5 @@
+`include "cm_formal_ref.svh"
+
 // FIFO ORDER
 // Every entry leaves once, in push order and unchanged.
 module cm_formal_fifo_sva #(
@@ -168,25 +170,28 @@ module cm_formal_arb_sva #(
     input logic [      2:0] grant_port
 );
 
+  logic [PORTS*4-1:0] passed;
+
+  cm_ref_arb_passed #(
+      .PORTS(PORTS),
+      .EXP  (EXP)
+  ) u_ref (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_q(ready_q),
+      .any_urgent(any_urgent),
+      .grant(grant),
+      .grant_port(grant_port),
+      .passed(passed)
+  );
+
   genvar g;
   generate
     for (g = 0; g < PORTS; g++) begin : g_port
       if (g != EXP) begin : g_ordinary
-        logic [3:0] passed_q;
-
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            passed_q <= 4'd0;
-          end else if (!ready_q[g] || (grant && grant_port == g)) begin
-            passed_q <= 4'd0;
-          end else if (grant && !any_urgent && passed_q != 4'hf) begin
-            passed_q <= passed_q + 4'd1;
-          end
-        end
-
         a_arb_fair :
-        assert property (@(posedge clk) disable iff (!rst_n) passed_q <= PORTS - 2)
-        else $error("cm_txa_arb: port %0d passed over %0d times", g, passed_q);
+        assert property (@(posedge clk) disable iff (!rst_n) passed[g*4+:4] <= PORTS - 2)
+        else $error("cm_txa_arb: port %0d passed over %0d times", g, passed[g*4+:4]);
       end
     end
   endgenerate
@@ -507,96 +512,34 @@ module cm_formal_errq_sva (
     input logic [127:0] err_hdr
 );
 
-  localparam NFUNC = 33;
-  localparam NTYPES = 7;
-  localparam NPEND = NFUNC * NTYPES;
-  localparam DEPTH = 4;
-  localparam REC_W = 139;  // {func, type, hdr_valid, overflow, hdr}
+  logic               ref_valid;
+  logic [      138:0] ref_head_rec;
+  logic [        1:0] ref_head_q;
+  logic [        2:0] ref_count_q;
+  logic [      230:0] ref_pend_q;
+  logic [4*139-1:0] ref_rec_flat;
 
-  logic [REC_W-1:0] ref_rec_q   [DEPTH];
-  logic [      1:0] ref_head_q;
-  logic [      2:0] ref_count_q;
-  logic [NPEND-1:0] ref_pend_q;
-
-  logic [      4:0] offer_valid;
-  logic [REC_W-1:0] offer_rec   [    5];
-  logic [      5:0] low_func;
-  logic [      2:0] low_type;
-  logic             low_found;
-  logic [      2:0] free;
-  logic [      2:0] placed;
-  logic [REC_W-1:0] next_rec    [DEPTH];
-  logic [NPEND-1:0] next_pend;
-  logic [      5:0] row;
-  logic [      1:0] slot;
-
-  always_comb begin
-    low_found = 1'b0;
-    low_func  = 6'd0;
-    low_type  = 3'd0;
-    for (int f = 0; f < NFUNC; f++) begin
-      for (int t = 0; t < NTYPES; t++) begin
-        if (!low_found && ref_pend_q[f*NTYPES+t]) begin
-          low_found = 1'b1;
-          low_func  = 6'(f);
-          low_type  = 3'(t);
-        end
-      end
-    end
-
-    free = 3'(DEPTH) - ref_count_q;
-    offer_valid[0] = low_found && free != 3'd0;
-    offer_rec[0] = {low_func, low_type, 1'b0, 1'b1, 128'd0};
-    offer_valid[1] = rxd_ctl_err_valid;
-    offer_rec[1] = {rxd_ctl_err_func, rxd_ctl_err_type, 1'b1, 1'b0, rxd_ctl_err_hdr};
-    offer_valid[2] = atc_ctl_err_valid;
-    offer_rec[2] = {atc_ctl_err_func, 3'd4, 1'b1, 1'b0, atc_ctl_err_hdr};
-    offer_valid[3] = pool_ctl_ded_valid;
-    offer_rec[3] = {pool_ctl_ded_func, 3'd5, 1'b0, 1'b0, 128'd0};
-    offer_valid[4] = cnd_ctl_kat_fail;
-    offer_rec[4] = {6'd0, 3'd6, 1'b0, 1'b0, 128'd0};
-
-    next_rec = ref_rec_q;
-    next_pend = ref_pend_q;
-    if (offer_valid[0]) begin
-      next_pend[low_func*NTYPES+low_type] = 1'b0;
-    end
-    placed = 3'd0;
-    row    = 6'd0;
-    slot   = 2'd0;
-    for (int s = 0; s < 5; s++) begin
-      if (offer_valid[s]) begin
-        if (placed < free) begin
-          slot           = ref_head_q + ref_count_q[1:0] + placed[1:0];
-          next_rec[slot] = offer_rec[s];
-          placed         = placed + 3'd1;
-        end else begin
-          row = (offer_rec[s][138:133] < NFUNC) ? offer_rec[s][138:133] : 6'd0;
-          next_pend[row*NTYPES+offer_rec[s][132:130]] = 1'b1;
-        end
-      end
-    end
-  end
-
-  logic             ref_valid;
-  logic [REC_W-1:0] ref_head_rec;
-
-  assign ref_valid    = ref_count_q != 3'd0;
-  assign ref_head_rec = ref_rec_q[ref_head_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_head_q  <= 2'd0;
-      ref_count_q <= 3'd0;
-      ref_pend_q  <= '0;
-      ref_rec_q   <= '{default: '0};
-    end else begin
-      ref_head_q  <= ref_head_q + 2'(ref_valid && err_ready);
-      ref_count_q <= ref_count_q + placed - 3'(ref_valid && err_ready);
-      ref_pend_q  <= next_pend;
-      ref_rec_q   <= next_rec;
-    end
-  end
+  cm_ref_errq u_ref (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rxd_ctl_err_valid(rxd_ctl_err_valid),
+      .rxd_ctl_err_func(rxd_ctl_err_func),
+      .rxd_ctl_err_type(rxd_ctl_err_type),
+      .rxd_ctl_err_hdr(rxd_ctl_err_hdr),
+      .atc_ctl_err_valid(atc_ctl_err_valid),
+      .atc_ctl_err_func(atc_ctl_err_func),
+      .atc_ctl_err_hdr(atc_ctl_err_hdr),
+      .pool_ctl_ded_valid(pool_ctl_ded_valid),
+      .pool_ctl_ded_func(pool_ctl_ded_func),
+      .cnd_ctl_kat_fail(cnd_ctl_kat_fail),
+      .err_ready(err_ready),
+      .ref_valid(ref_valid),
+      .ref_head_rec(ref_head_rec),
+      .ref_head_q(ref_head_q),
+      .ref_count_q(ref_count_q),
+      .ref_pend_q(ref_pend_q),
+      .ref_rec_flat(ref_rec_flat)
+  );
 
   a_errq_valid :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid == ref_valid)

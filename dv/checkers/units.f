@@ -1,3 +1,4 @@
++incdir+.
 cm_fifo_chk.sv
 cm_sfe_chk.sv
 cm_cnd_chk.sv

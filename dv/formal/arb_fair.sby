@@ -13,4 +13,5 @@ setundef -anyseq
 
 [files]
 ../../rtl/txa/cm_txa_arb.v
+../checkers/cm_formal_ref.svh
 arb_fair.sv

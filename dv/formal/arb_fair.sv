@@ -1,3 +1,5 @@
+`include "cm_formal_ref.svh"
+
 module prove_arb_fair (
     input wire       clk,
     input wire       rst_n,
@@ -57,25 +59,28 @@ module prove_arb_fair (
   // A port that stays ready sees at most one ordinary grant to each of the
   // three other ordinary ports before its own. Grants made while an expired
   // completion is ready do not move the rotation and are not counted.
+  wire [PORTS*4-1:0] passed;
+
+  cm_ref_arb_passed #(
+      .PORTS(PORTS),
+      .EXP  (EXP)
+  ) u_ref (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_q(ready_q),
+      .any_urgent(any_urgent),
+      .grant(grant),
+      .grant_port(grant_port),
+      .passed(passed)
+  );
+
   genvar g;
   generate
     for (g = 0; g < PORTS; g = g + 1) begin : g_port
       if (g != EXP) begin : g_ordinary
-        reg [3:0] passed_q;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            passed_q <= 4'd0;
-          end else if (!ready_q[g] || (grant && grant_port == g)) begin
-            passed_q <= 4'd0;
-          end else if (grant && !any_urgent && passed_q != 4'hf) begin
-            passed_q <= passed_q + 1'b1;
-          end
-        end
-
         always @(posedge clk) begin
           if (rst_n) begin
-            arb_fair : assert (passed_q <= PORTS - 2);
+            arb_fair : assert (passed[g*4+:4] <= PORTS - 2);
           end
         end
       end

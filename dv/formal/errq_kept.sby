@@ -16,4 +16,5 @@ setundef -anyseq
 ../../rtl/include/cm_defs.vh
 ../../rtl/include/cm_tlp.vh
 ../../rtl/ctl/cm_ctl_errq.v
+../checkers/cm_formal_ref.svh
 errq_kept.sv
