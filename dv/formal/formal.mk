@@ -3,7 +3,23 @@
 # so a failed, undecided or timed-out proof fails the target.
 SBY := sby
 FORMAL_PROOFS := fifo_order pmux_whole arb_fair pool_take errq_kept txa_order
+FORMAL_PROOFS += hrt_once
 FORMAL_BUILD = $(BUILD)/formal
+
+# REDUCED SIZES
+# A proof at reduced sizes reads a copy of rtl whose shared sizes are set
+# to the values given here. Each value is checked in the copy, so a size that
+# was renamed or moved fails the proof instead of leaving it at full size.
+FORMAL_SIZE_hrt_once := CM_HRT_ENTRIES=4 CM_HRT_DEADLINE=16
+
+# $(1) proof, $(2) its copy of rtl
+define formal_resize
+true $(foreach size,$(FORMAL_SIZE_$(1)),&& \
+  sed -i 's/^localparam $(word 1,$(subst =, ,$(size))) = [0-9]*;/localparam $(subst =, = ,$(size));/' \
+    $(2)/include/cm_defs.vh && \
+  grep -q '^localparam $(subst =, = ,$(size));' $(2)/include/cm_defs.vh || \
+  (echo "formal: size $(size) does not apply"; exit 1))
+endef
 
 .PHONY: formal formal-faults
 
@@ -13,7 +29,10 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-%: dv/formal/%.sby
 	@mkdir -p $(FORMAL_BUILD)
-	@cd dv/formal && if $(SBY) -f -d $(FORMAL_BUILD)/$* $*.sby >$(FORMAL_BUILD)/$*.log 2>&1; \
+	@rm -rf $(FORMAL_BUILD)/$*-rtl && cp -r rtl $(FORMAL_BUILD)/$*-rtl
+	@$(call formal_resize,$*,$(FORMAL_BUILD)/$*-rtl)
+	@sed 's#^\.\./\.\./rtl/#$(FORMAL_BUILD)/$*-rtl/#' dv/formal/$*.sby >$(FORMAL_BUILD)/$*.sby
+	@cd dv/formal && if $(SBY) -f -d $(FORMAL_BUILD)/$* $(FORMAL_BUILD)/$*.sby >$(FORMAL_BUILD)/$*.log 2>&1; \
 	  then grep -h 'summary: Elapsed clock\|DONE' $(FORMAL_BUILD)/$*.log | sed 's/^SBY [0-9:]* //'; \
 	  else tail -n 20 $(FORMAL_BUILD)/$*.log; echo "formal: $* did not pass"; exit 1; fi
 
@@ -27,12 +46,14 @@ FAULT_arb_fair := txa/cm_txa_arb.v s/rr_q <= grant_port;/rr_q <= rr_q;/
 FAULT_pool_take := pool/cm_pool_take.v s/(level_s2 < {6.d0, words_s2}) ? level_s2\[4:0\] : //
 FAULT_errq_kept := ctl/cm_ctl_errq.v s/pend_set\[pend_row\*CM_NERR_TYPES+{3.b000, cand_type}\] = 1.b1;/pend_set = pend_set;/
 FAULT_txa_order := txa/cm_txa.v s/posted_done = posted_ahead\[SNAP_W-1\] ||/posted_done = 1 ||/
+FAULT_hrt_once := hrt/cm_hrt_entries.v s/valid_q *<= (valid_q \& ~freed) | taken;/valid_q <= valid_q | taken;/
 
 formal-faults: $(addprefix formal-fault-,$(FORMAL_PROOFS))
 
 formal-fault-%: dv/formal/%.sby
 	@rm -rf $(FORMAL_BUILD)/fault-$* && mkdir -p $(FORMAL_BUILD)/fault-$*
 	@cp -r rtl $(FORMAL_BUILD)/fault-$*/rtl
+	@$(call formal_resize,$*,$(FORMAL_BUILD)/fault-$*/rtl)
 	@sed -i '$(wordlist 2,$(words $(FAULT_$*)),$(FAULT_$*))' $(FORMAL_BUILD)/fault-$*/rtl/$(word 1,$(FAULT_$*))
 	@! cmp -s rtl/$(word 1,$(FAULT_$*)) $(FORMAL_BUILD)/fault-$*/rtl/$(word 1,$(FAULT_$*)) || \
 	  (echo "formal: fault for $* does not apply"; exit 1)
