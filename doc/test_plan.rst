@@ -669,17 +669,28 @@ Not covered yet
 Formal proofs
 =============
 
-``make formal`` runs six SymbiYosys proofs from ``dv/formal``, one job per
+``make formal`` runs seven SymbiYosys proofs from ``dv/formal``, one job per
 ``.sby`` file, and ``make ci`` runs it too. Each job wraps one unit as it is
-in ``rtl`` in a module that holds the properties and the assumptions. Every
-unit is proved at the size the design uses, except the FIFO, which is proved
-at 8 bits and 4 entries. A proof passes only when sby reports PASS, so a failed,
-undecided or timed-out proof fails the target. Yosys takes no SVA
-implications or sequences, so the wrappers state each property as an
-immediate assertion over registered history. The same properties are written
-as concurrent SVA in ``dv/checkers/cm_formal_sva.sv``, which every bench that
-reads ``units.f`` binds, so the top-level, named, ring and recovery tests
-check them as well.
+in ``rtl`` in a module that holds the properties and the assumptions. A
+proof passes only when sby reports PASS, so a failed, undecided or timed-out
+proof fails the target. Yosys takes no SVA implications or sequences, so the
+wrappers state each property as an immediate assertion over registered
+history. The same properties are written as concurrent SVA in
+``dv/checkers/cm_formal_sva.sv`` and ``dv/checkers/cm_formal_hrt_sva.sv``,
+which every bench that reads ``units.f`` binds. The held-read bench binds
+the second file too, so the held-read, top-level, named, ring and recovery
+tests check them as well. The reference models of the error queue and
+of the round robin are written once, in ``dv/checkers/cm_formal_ref.svh``,
+and both the proof wrappers and the SVA include them.
+
+Most units are proved at the size the design uses. The FIFO is proved at
+8 bits and 4 entries. The held-read tracker is proved on a copy of ``rtl``
+in the build folder with 4 entries and a deadline of 16 cycles (the sizes
+are set in ``dv/formal/formal.mk``). Its proof follows one requester ID and
+tag, chosen freely and held constant, and limits reads to two tags of one
+requester and to functions 0 and 1. The tracker only stores and moves IDs
+and tags, so two tags are enough to tell the followed read from the others,
+and two functions cover reads of the same and of another function.
 
 Inputs are free except for these interface rules:
 
@@ -690,6 +701,13 @@ Inputs are free except for these interface rules:
   carries register completions only, and raises error types 0 to 3 only
 - a refill commits only into free words of the 512, and a zeroize clears a
   pool only after the grants already issued have finished (pool manager)
+- a requester reuses a tag only after the first beat of its completion is
+  taken, and reads are 1 to 16 DW long (held-read tracker)
+
+The held-read proof also leaves the pool, the claims, the room checks, the
+deadlines, the word credits and word collection free (``cutpoint``), so it
+covers every order in which they can let reads go, the pool's grants and
+words included.
 
 .. list-table::
    :header-rows: 1
@@ -703,56 +721,104 @@ Inputs are free except for these interface rules:
      - ``cm_fifo`` (8 bits, 4 entries)
      - abc pdr
      - full
-     - 10 s
+     - 6 s
    * - posted merge: a TLP passes whole, a producer's beats pass in order and
        unchanged, and only a withdrawn first beat leaves the port untaken
      - ``cm_txa_pmux``
      - abc pdr
      - full
-     - 33 s
+     - 21 s
    * - round robin: a port that stays ready sees at most 3 ordinary grants to
        other ports before its own, and the expired lane and then the expired
        completions go first
      - ``cm_txa_arb``
      - abc pdr
      - full
-     - 4 s
+     - 3 s
    * - pool words: each job of a pool starts where the last one ended and
        holds only committed words not yet handed out, and a held read gets
        min(wanted, level)
      - ``cm_pool_take``
      - smtbmc yices, k-induction, depth 6
      - full
-     - 68 s
+     - 27 s
    * - error queue: the error port follows a reference queue written from
        the error-report rules, so every error is sent once or folded into
        one overflow record
      - ``cm_ctl_errq``
      - smtbmc bitwuzla, k-induction, depth 6
      - full
-     - 165 s
+     - 104 s
    * - ordering: a register completion starts on TX after every posted TLP
        whose first beat was taken in an earlier cycle, and TLPs never
        interleave on TX
      - ``cm_txa``
      - abc bmc3
      - bounded, 15 cycles from reset
-     - 287 s
+     - 238 s
+   * - held reads: a completion whose first beat is taken, on either lane,
+       carries the ID and tag of a read taken from RX decode and not yet
+       answered, so no read gets two completions and none leaves without
+       its read
+     - ``cm_hrt`` (4 entries, deadline 16)
+     - smtbmc yices
+     - bounded, 9 cycles from reset
+     - 185 s
 
 The arbiter bound is 3 rather than 4 because the expired lane never gets an
 ordinary grant. The pool proof watches one pool, chosen freely and held
 constant. It and the error-queue proof also assert that the unit's state
 matches their model (level and read pointer, queue slots and pending bits),
-which makes the properties inductive. The ordering proof did not close with
-pdr in 10 minutes, and each further cycle of bounded depth about doubles its
-time. Fifteen cycles are enough for a posted TLP and a register completion
-to be taken, granted and started, and the fault below is found at cycle 8.
-The design also holds a completion behind posted TLPs taken in its own
-cycle, which is stricter than the property.
+which makes the properties inductive.
 
-The times are wall-clock times of one ``make formal`` run (9 minutes 38
-seconds in all) with the project's simulations running beside it on a
-loaded machine. The six proofs used about 3 minutes of CPU time together.
+The held-read proof also asserts, in every cycle, that the reads held with
+the followed ID number at most one while the read is open and none
+otherwise, counted over the arrival queue, the entries, the job, in-flight
+and record queues and the expired lane, with a completion stream counted
+until its first beat is taken.
+
+The held-read proof is bounded. The count is the strengthening that a full
+proof needs, but k-induction with it (smtbmc at depths 2 and 4, stopped
+after 5 to 10 minutes) and pdr (stopped after 7 to 15 minutes) did not
+finish, and each further cycle of bounded depth costs about twice the one
+before. Nine cycles are enough for a read to pass from RX decode through
+the queues to a first beat taken on either lane (six cycles at the least),
+and the fault below is found at cycle 5. A formal
+form of the read bound was also tried, at the same sizes with the pool and
+the TX arbiter each holding a step for at most 2 cycles, and pdr did not
+close it in 15 minutes.
+
+The ordering proof is bounded. With pdr it did not close in 10 minutes, and
+it did not close either with the credit checks and the expired flags cut
+free, which removes the credit counters from the problem. A reachability
+argument does not close the gap, because the posted counts and the
+snapshots kept with each register completion are 8-bit counters that reach
+values no 15-cycle run from reset can reach. A full proof needs invariants
+that tie the snapshot of every register completion in the port buffer to
+the posted TLPs still in the posted port and the one granted but not yet
+started, and these are not written yet. Fifteen cycles are enough for a
+posted TLP and a register completion to be taken, granted and started, and
+the fault below is found at cycle 8. The design also holds a completion
+behind posted TLPs taken in its own cycle, which is stricter than the
+property.
+
+These properties of the requirements stay with simulation:
+
+- the read bound (2,000 cycles from arrival to the first beat on TX). The
+  held-read SVA asserts that the first beat of every completion is taken
+  by the TX arbiter within 2,000 cycles of its read's arrival, and
+  ``top_read_bound`` and ``top_read_bound_edge`` measure the bound at the
+  top level. The formal proof covers the tracker's identity properties
+  only.
+- the SHA-256 match of every delivered block and the exactly-once delivery
+  of conditioned blocks (the entropy post-check)
+- translation, invalidation and the order of ring data, write-back and
+  MSI-X (the translation agent and the host memory model, and the rumur
+  model for the handshake)
+
+The times are wall-clock times of each proof run once through its make
+target, one after another (about 10 minutes in all), with other proofs and
+simulations running beside them on a loaded machine.
 
 ``make formal-faults`` copies ``rtl`` into the build folder, puts one fault
 into the copy for each proof and passes only if every proof then fails.
@@ -781,3 +847,6 @@ into the copy for each proof and passes only if every proof then fails.
    * - txa_order
      - a register completion never waits for posted TLPs
      - ``txa_posted_first``, cycle 8
+   * - hrt_once
+     - a tracker entry stays valid after its read is picked
+     - ``hrt_held``, cycle 5
