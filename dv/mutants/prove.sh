@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Proves a surviving mutant equivalent to the design with eqy, using the job
-# in dv/mutants/equiv/<id>.eqy. Usage: dv/mutants/prove.sh ID [JOBS]
+# Proves a surviving mutant equivalent to the design, with eqy for a job in
+# dv/mutants/equiv/<id>.eqy, a SymbiYosys miter for <id>.sby, or both.
+# Usage: dv/mutants/prove.sh ID [JOBS]
 set -euo pipefail
 id=$1
 jobs=${2:-4}
@@ -20,5 +21,13 @@ if lines[line - 1] != old:
 lines[line - 1] = new
 open(path, "w").write("\n".join(lines))
 PY
-cp "$root/dv/mutants/equiv/$id.eqy" "$work/job.eqy"
-cd "$work" && eqy -j "$jobs" -f job.eqy
+cp "$root"/dv/mutants/equiv/cm_*.sv "$work/"
+cd "$work"
+if [ -f "$root/dv/mutants/equiv/$id.sby" ]; then
+  cp "$root/dv/mutants/equiv/$id.sby" "$root/dv/mutants/equiv/$id.v" "$work/"
+  sby -f "$id.sby"
+fi
+if [ -f "$root/dv/mutants/equiv/$id.eqy" ]; then
+  cp "$root/dv/mutants/equiv/$id.eqy" "$work/job.eqy"
+  eqy -j "$jobs" -f job.eqy
+fi
