@@ -1,3 +1,4 @@
++incdir+.
 cm_fifo_chk.sv
 cm_sfe_chk.sv
 cm_cnd_chk.sv
@@ -12,3 +13,4 @@ cm_atc_chk.sv
 cm_flr_cover.sv
 cm_cover.sv
 cm_formal_sva.sv
+cm_formal_hrt_sva.sv
