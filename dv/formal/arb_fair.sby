@@ -12,6 +12,8 @@ techmap t:$shiftx
 setundef -anyseq
 
 [files]
+../../rtl/include/cm_tlp.vh
+../../rtl/include/cm_widths.vh
 ../../rtl/txa/cm_txa_arb.v
 ../checkers/cm_formal_ref.svh
 arb_fair.sv

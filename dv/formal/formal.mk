@@ -43,7 +43,7 @@ formal-%: dv/formal/%.sby
 FAULT_fifo_order := lib/cm_fifo.v s/do_push = push && !full;/do_push = push;/
 FAULT_pmux_whole := txa/cm_txa_pmux.v s/select = locked_q ? lock_index_q : pick;/select = pick;/
 FAULT_arb_fair := txa/cm_txa_arb.v s/rr_q <= grant_port;/rr_q <= rr_q;/
-FAULT_pool_take := pool/cm_pool_take.v s/(level_s2 < {6.d0, words_s2}) ? level_s2\[4:0\] : //
+FAULT_pool_take := pool/cm_pool_take.v s/(level_s2 < {6.d0, words_s2}) ? level_s2\[CM_TAKE_W-1:0\] : //
 FAULT_errq_kept := ctl/cm_ctl_errq.v s/pend_set\[pend_row\*CM_NERR_TYPES+{3.b000, cand_type}\] = 1.b1;/pend_set = pend_set;/
 FAULT_txa_order := txa/cm_txa.v s/posted_done = posted_ahead\[SNAP_W-1\] ||/posted_done = 1 ||/
 FAULT_hrt_once := hrt/cm_hrt_entries.v s/valid_q *<= (valid_q \& ~freed) | taken;/valid_q <= valid_q | taken;/

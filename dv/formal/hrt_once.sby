@@ -18,6 +18,7 @@ techmap t:$shiftx
 setundef -anyseq
 
 [files]
+../../rtl/include/cm_widths.vh
 ../../rtl/include/cm_defs.vh
 ../../rtl/include/cm_tlp.vh
 ../../rtl/include/cm_cpl.vh

@@ -12,5 +12,7 @@ techmap t:$shiftx
 setundef -anyseq
 
 [files]
+../../rtl/include/cm_tlp.vh
+../../rtl/include/cm_widths.vh
 ../../rtl/txa/cm_txa_pmux.v
 pmux_whole.sv

@@ -13,6 +13,7 @@ techmap t:$shiftx
 setundef -anyseq
 
 [files]
+../../rtl/include/cm_widths.vh
 ../../rtl/include/cm_defs.vh
 ../../rtl/pool/cm_pool_take.v
 pool_take.sv
