@@ -12,3 +12,4 @@ cm_atc_chk.sv
 cm_flr_cover.sv
 cm_cover.sv
 cm_formal_sva.sv
+cm_formal_sva_cnd.sv

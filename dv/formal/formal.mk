@@ -42,3 +42,12 @@ formal-fault-%: dv/formal/%.sby
 	  grep -h 'failed assertion' $(FORMAL_BUILD)/fault-$*/run.log | sed 's/^SBY [0-9:]* //'; \
 	  if [ $$rc -eq 2 ]; then echo "formal: $* fails on its fault, as it must"; \
 	  else echo "formal: $* did not fail on its fault (sby exit $$rc)"; exit 1; fi
+
+# TRANSLATION CACHE AND CONDITIONER
+FORMAL_MORE := cnd_block0
+
+formal: $(addprefix formal-,$(FORMAL_MORE))
+
+formal-faults: $(addprefix formal-fault-,$(FORMAL_MORE))
+
+FAULT_cnd_block0 := cnd/cm_cnd_pick.v s/ & ~b0_busy))/))/
