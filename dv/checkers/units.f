@@ -12,4 +12,5 @@ cm_atc_chk.sv
 cm_flr_cover.sv
 cm_cover.sv
 cm_formal_sva.sv
+cm_formal_sva_atc.sv
 cm_formal_sva_cnd.sv

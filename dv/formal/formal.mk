@@ -44,10 +44,35 @@ formal-fault-%: dv/formal/%.sby
 	  else echo "formal: $* did not fail on its fault (sby exit $$rc)"; exit 1; fi
 
 # TRANSLATION CACHE AND CONDITIONER
-FORMAL_MORE := cnd_block0
+# The clear proof is bounded and takes about ten minutes, so it runs on its
+# own (make formal-atc_clear) and only its fault run is part of formal-faults.
+FORMAL_MORE := atc_drain cnd_block0
 
 formal: $(addprefix formal-,$(FORMAL_MORE))
 
-formal-faults: $(addprefix formal-fault-,$(FORMAL_MORE))
+formal-faults: $(addprefix formal-fault-,$(FORMAL_MORE) atc_clear)
 
+# A fault in the cache shows only after a translation is installed and used,
+# deeper than the induction depth, so these two fault runs are bounded checks
+# with abc bmc3 to the depth named here. smtbmc takes minutes to write a
+# trace of this unit, longer than the job's timeout. The runs drop the helper
+# assertions (named *_inv_*), so the failure comes from a port property.
+FAULT_DEPTH_atc_drain := 16
+FAULT_DEPTH_atc_clear := 16
+FAULT_atc_drain := atc/cm_atc_inval.v s/drain_gap = oldest - record_q;/drain_gap = oldest - record_q + 1;/
+FAULT_atc_clear := atc/cm_atc_slots.v s/if ((send_vec\[s\] || wait_vec\[s\]) && overlap\[s\]) begin/if (send_vec[s] \&\& overlap[s]) begin/
 FAULT_cnd_block0 := cnd/cm_cnd_pick.v s/ & ~b0_busy))/))/
+
+formal-fault-atc_drain formal-fault-atc_clear: formal-fault-%: dv/formal/%.sby
+	@rm -rf $(FORMAL_BUILD)/fault-$* && mkdir -p $(FORMAL_BUILD)/fault-$*
+	@cp -r rtl $(FORMAL_BUILD)/fault-$*/rtl
+	@sed -i '$(wordlist 2,$(words $(FAULT_$*)),$(FAULT_$*))' $(FORMAL_BUILD)/fault-$*/rtl/$(word 1,$(FAULT_$*))
+	@! cmp -s rtl/$(word 1,$(FAULT_$*)) $(FORMAL_BUILD)/fault-$*/rtl/$(word 1,$(FAULT_$*)) || \
+	  (echo "formal: fault for $* does not apply"; exit 1)
+	@sed -e 's#^\.\./\.\./rtl/#$(FORMAL_BUILD)/fault-$*/rtl/#' -e 's/^mode prove/mode bmc\nvcd off/' -e 's/^smtbmc .*/abc bmc3/' \
+	  -e 's/^depth .*/depth $(FAULT_DEPTH_$*)/' -e 's/^prep -top .*/&\nchformal -assert -remove c:*_inv_*/' dv/formal/$*.sby >$(FORMAL_BUILD)/fault-$*/job.sby
+	@cd dv/formal && $(SBY) -f -d $(FORMAL_BUILD)/fault-$*/run $(FORMAL_BUILD)/fault-$*/job.sby \
+	  >$(FORMAL_BUILD)/fault-$*/run.log 2>&1; rc=$$?; \
+	  grep -h 'failed assertion' $(FORMAL_BUILD)/fault-$*/run.log | sed 's/^SBY [0-9:]* //'; \
+	  if [ $$rc -eq 2 ]; then echo "formal: $* fails on its fault, as it must"; \
+	  else echo "formal: $* did not fail on its fault (sby exit $$rc)"; exit 1; fi
