@@ -738,6 +738,27 @@ Inputs are free except for these interface rules:
      - abc bmc3
      - bounded, 15 cycles from reset
      - 287 s
+   * - invalidation drain: an invalidate completion leaves only after
+       every write answered up to the cycle after its clear has retired,
+       write numbers are given in order from 0, and each invalidation gets
+       exactly one completion
+     - ``cm_atc``
+     - smtbmc bitwuzla, k-induction, depth 4
+     - full
+     - 176 s
+   * - clear: after an invalidation's clear, a lookup of a page in its range
+       misses until a translation request for the page is sent again, and
+       the completion of a request sent before the clear installs nothing
+     - ``cm_atc``, sweep state and timeouts cut free
+     - smtbmc bitwuzla
+     - bounded, 16 cycles from reset, not in ``make formal``
+     - 644 s
+   * - block 0 (design review S1): a source has at most one block 0 in a
+       context, and none while its midstate waits for block 1
+     - ``cm_cnd``, known-answer state and result cut free
+     - abc pdr
+     - full
+     - 100 s
 
 The arbiter bound is 3 rather than 4 because the expired lane never gets an
 ordinary grant. The pool proof watches one pool, chosen freely and held
@@ -750,12 +771,72 @@ to be taken, granted and started, and the fault below is found at cycle 8.
 The design also holds a completion behind posted TLPs taken in its own
 cycle, which is stricter than the property.
 
+The two cache proofs run on the whole unit at its own size (64 entries, 8
+request slots, 33 functions, an invalidate queue of 4). Each follows one
+item chosen freely and held: one function and ITag together with one
+numbered write for the drain, and one function and page together with one
+translation request for the clear. The drain proof covers the
+requirements' rule that an invalidation drains before its completion is
+sent, and the two together give the cache's share of "no write uses a
+translation after its invalidation completes". The clear cycle and the
+completion hand-over are taken at the RX decode outputs inside the unit,
+and an install at the interface between the request slots and the
+entries. A completion reaches
+the entries in its own cycle or the next, so the clear proof checks both
+cycles. Helper assertions on the invalidate queue, the engine and the
+lookup numbering make the drain proof inductive. A change of internal
+timing on those paths may need them updated, while the properties
+themselves stay at the ports.
+
+The clear proof did not close by induction. With its helpers on the slots
+and the entries, the step at depth 2 was still running after 20 minutes,
+so it is a bounded check of 16 cycles. We count about 13 cycles from
+reset for the shortest path to a stale hit (a lookup miss, its request, the
+completion and install, then the invalidate and a lookup after it), and the
+planted fault below gives a stale install at cycle 10. The sweep state,
+the lookup pause and the slot deadlines are cut into free values, so sweep
+clears and timeouts can happen at any cycle inside the bound, which only
+adds behaviour. Its helper assertions are checked within the bound as
+well. It takes about ten minutes, so it runs on its own
+(``make formal-atc_clear``) and not in CI. The times of the three new rows
+come from single runs of their own targets on the same loaded machine. The
+drain proof used 133 s of CPU time, the clear proof 435 s and the
+conditioner proof 57 s.
+
+The cache proofs make these assumptions beyond free inputs:
+
+- the ring engine retires write numbers in order, at most one per cycle and
+  never one not yet given, and holds fewer than 128 numbered writes
+- the host does not reuse an ITag of a function before its completion
+- RX decode passes functions 0 to 32, and for the clear proof each TLP
+  starts with its header beat
+
+The conditioner proof leaves the source front end, the pool and the
+register bus free. The known-answer test's state and result are cut into
+free values, which removes the SHA-256 datapath from the proof and lets the
+conditioner start taking blocks at any cycle. This only adds behaviour, so
+the proof still holds for the real test.
+
+Simulation alone checks the rest of the drain and clear rules: the sweep's
+completions going to the latest requester ID, the clears on an ATS enable
+fall and FLR, and the end-to-end rule that no write uses a page after its
+invalidation completes, which needs the ring engine and the host (the
+protocol models and the random bench's translation agent). The simulated
+form of the cache properties checks every invalidation, page and request
+rather than one chosen item. It is in ``dv/checkers/cm_formal_sva_atc.sv``
+and ``cm_formal_sva_cnd.sv``, bound in the cache and conditioner benches
+and, through ``units.f``, in every bench of the whole block.
+
 The times are wall-clock times of one ``make formal`` run (9 minutes 38
 seconds in all) with the project's simulations running beside it on a
 loaded machine. The six proofs used about 3 minutes of CPU time together.
 
 ``make formal-faults`` copies ``rtl`` into the build folder, puts one fault
 into the copy for each proof and passes only if every proof then fails.
+The two cache faults lie deeper than the drain proof's induction depth, so
+their runs are bounded checks of 16 cycles without the helper assertions,
+and the failure comes from a property at the ports. Each took 3.5 to 5.5
+minutes, most of it spent building the bit-level model.
 
 .. list-table::
    :header-rows: 1
@@ -781,3 +862,13 @@ into the copy for each proof and passes only if every proof then fails.
    * - txa_order
      - a register completion never waits for posted TLPs
      - ``txa_posted_first``, cycle 8
+   * - atc_drain
+     - the drain finishes one write number early
+     - ``atc_drain_done``, cycle 14
+   * - atc_clear
+     - a clear marks only requests not yet sent as stale
+     - ``atc_stale_drop``, cycle 10
+   * - cnd_block0
+     - a block 0 is eligible while another block 0 of its source is in a
+       context
+     - ``cnd_block0_once``, cycle 8
