@@ -14,3 +14,5 @@ cm_flr_cover.sv
 cm_cover.sv
 cm_formal_sva.sv
 cm_formal_hrt_sva.sv
+cm_formal_sva_atc.sv
+cm_formal_sva_cnd.sv
