@@ -209,8 +209,9 @@ Specification and design
      - serious
      - A block 0 is eligible only when its source's midstate is free and no
        other block 0 of the source is in a context.
-     - rule kept; the front end's order of hand-over is believed to make the
-       case unreachable, and no test reaches it
+     - ``make formal-cnd_block0`` proves the rule on the conditioner with
+       free source inputs, and its SVA runs in every bench; no test reaches
+       the case
    * - S2
      - PF recover discards a window whose block 0 was already handed over,
        so its midstate waits forever for block 1.

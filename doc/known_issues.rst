@@ -94,8 +94,6 @@ Weaknesses
   credits cover them, so a credit stall delays them like any completion.
 - The source front end's fill stamps compare correctly only while a head
   block waits for fewer than 128 later blocks.
-- The conditioner's rule that a source has one block 0 in a context at a
-  time is not reached by any test (design review, S1).
 - Ring entries staged untranslated are discarded, and counted in
   RING_DISCARDS, when ATS is enabled before they leave. An entry dropped
   after its grant still consumes its 16 words.
@@ -126,8 +124,11 @@ Weaknesses
 - Bit 19 of the entropy-read header (conditioner delivering) reads 0
   during a known-answer rerun's drain, while digests of the drained windows
   still reach the pools.
-- The read-ordering proof of the TX arbiter is bounded at 15 cycles. No
-  formal proof covers the held-read tracker or the cache's drain.
+- Three proofs are bounded: the read ordering of the TX arbiter at 15
+  cycles, the held-read tracker at 9 cycles and the cache's clear at 16
+  cycles. The clear proof takes about 11 minutes and runs outside CI
+  (``make formal-atc_clear``). The read bound has no proof and is checked
+  by SVA and the top-level tests in simulation.
 - The gate-level run binds no checkers, because the flat netlist keeps no
   internal nets. The reference model and the entropy check judge it.
 - Mutants M16 and M25, reset values that no output can observe, are waived.
