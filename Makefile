@@ -56,7 +56,7 @@ elab:
 # MUTANTS
 # Units whose mutant rows are all killed, proved equivalent or waived; their
 # rows of dv/mutants/mutants.tsv run in CI.
-MUTANT_UNITS := sfe cnd pool hrt rxd ctl txa atc
+MUTANT_UNITS := sfe cnd pool hrt rxd ctl txa atc dma msix
 
 mutants:
 	@bash dv/mutants/run.sh $(JOBS) $(MUTANT_UNITS)

@@ -135,14 +135,14 @@ Weaknesses
   M24, which changes the page of a whole-function sweep that matches on no
   page bit, was proved equivalent with ``dv/mutants/prove.sh M24``, which
   takes about 25 minutes and is not repeated in CI.
-- Mutant row M29 (MSI-X) survives its tests, so the ring engine and MSI-X
-  are not yet in the CI mutant run. M26 is killed by ``rec_msix_early``,
-  and M27, which makes a dropped write-back always carry a threshold
-  message forward, by ``rec_wb_master_off``. M29 sets every
-  ``msix_flr_done`` bit at reset. Function control reads it only in an
-  FLR, and until the flop is first written no message can be offered, so
-  its reset value is already the right one. It needs an equivalence proof
-  at a level that includes function control, and both waivers are taken.
+- Mutant M29 sets every ``msix_flr_done`` bit at reset. It is proved
+  equivalent at the level of function control and MSI-X together
+  (``dv/mutants/prove.sh M29``) by a check from reset, bounded at 4 cycles,
+  that every output and every other register agree in every cycle and that
+  ``msix_flr_done`` agrees from the second cycle after reset. The mutated
+  line is in the reset branch only, so once every register agrees the two
+  copies stay equal until the next reset, which starts the same check
+  again. That last step is an argument, not a tool run.
 
 Verilator
 =========
