@@ -17,7 +17,7 @@ include $(sort $(wildcard dv/tb/*/test.mk))
 all: ci
 
 # The command the CI runs
-ci: lint elab mutants test
+ci: lint elab mutants test formal coverage
 
 list-tests:
 	@echo $(TESTS)

@@ -540,25 +540,44 @@ its own record and message.
 Cover points
 ============
 
-``make coverage`` builds every bench under Verilator with line and user
-coverage, runs every test of ``make list-tests`` on it and merges the counts
-of all tests. A test that fails there still adds its counts, and the target
-lists it. The Python post checks are left to ``make test``. Only the files
-under ``rtl`` are judged. Line and branch coverage must each reach 90%, and
-every cover point must be hit at least once.
+``make coverage`` is the last step of ``make ci``. It builds every bench under
+Verilator with line and user coverage, runs every test of ``make list-tests``
+on it and merges the counts of all tests. Tests whose benches have the same
+top module and file lists share one build (``msix_table`` runs on the ring
+bench), and the builds and runs share the ``JOBS`` slots in one ``make``.
+The Python post checks are left to ``make test``. Only the files under
+``rtl`` are judged. The target fails when:
+
+- line or branch coverage of the RTL is below 90%;
+- a cover point of the checkers or of the table below is not hit;
+- a test fails under Verilator, unless it is listed under "Failing tests" in
+  the known issues;
+- a bench does not build, a test writes no coverage data, a line of the data
+  cannot be read, or the report lacks a figure;
+- an exclusion has no reason, names no existing file, lines or test, or
+  excludes a line that a test reached.
 
 Verilator counts a point for each procedural block, each ``if`` and
 ``else`` arm, each case item and each side of a ``?:``. We take all but the
 blocks as branches. A continuous assignment without ``?:`` has no point of
 its own, so it is judged only through the logic that reads it. Each
 exclusion in ``dv/coverage/exclusions.txt`` names a file and its lines, or a
-test left out of the run, with the reason.
+test left out of the run, with the reason. The present exclusions are the
+SRAM macro's behavioural model, the SECDED constant functions (evaluated
+only at elaboration) and the unreachable default arm of the FLR state
+machine. No test is left out.
+
+Most of the build time goes into one C++ function per top-level bench, the
+test sequence with its tasks inlined (about 100,000 lines in the recovery
+bench). Output splitting cannot divide it, so files above 3 MB compile at
+``-O0`` and the rest at ``-O1``. Each test runs under a one-hour limit.
 
 The cover points are ``cover property`` statements in
-``dv/checkers/cm_cover.sv``, bound into the units of ``cm_top``, so only the
-top-level benches count them. A point that no test hits stays in the file and
-fails the target. The last column names the tests that hit each point, or
-the tests we expect to hit it where none does yet.
+``dv/checkers/cm_cover.sv`` and ``dv/checkers/cm_flr_cover.sv``, bound into
+the units of ``cm_top``, so only the top-level benches count them. A point
+that no test hits stays in the file and fails the target. The last column
+names the tests that hit each point, or the tests we expect to hit it where
+none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -633,6 +652,17 @@ the tests we expect to hit it where none does yet.
      - a message descriptor offered to the TX arbiter is withdrawn because
        its vector may no longer be sent
      - ats_master_off, ring_stress
+   * - c_flr_staged, c_flr_on_port
+     - a VF FLR starts while one of its ring entries is staged in the ring
+       engine, or while its entry is on the TX port
+     - rec_flr_inflight
+   * - c_flr_numbered
+     - a VF FLR starts while one of its ring entries holds a translation
+       number
+     - rec_flr_inflight_ats
+   * - c_flr_ring_work
+     - ring work of the function is left in the third cycle of its FLR
+     - rec_flr_inflight
 
 Random top-level test
 =====================

@@ -1,37 +1,71 @@
-# Verilator builds of the benches, run outside CI for line and branch coverage
+# Verilator builds of the benches, with line and user coverage
 
 VL := verilator
-VL_OPTS := --binary --timing --assert --timescale 1ns/1ps --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style -j $(JOBS)
-
-# Coverage options, such as --coverage-line
-VL_COVER ?=
-
-# Set to skip the build, so that tests of one bench can run in parallel
-VL_BUILT ?=
+VL_OPTS := --cc --exe --main --timing --assert --timescale 1ns/1ps --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style
+VL_COVER := --coverage-line --coverage-user $(ROOT)/dv/coverage/vl_fatal.cpp -CFLAGS -DVL_USER_FATAL
+VL_CXX_OPT := -O1
+VL_BIG_LINES := 10000
+VL_TIMEOUT := 3600
 
 # Clear to skip the post checks of the tests where only the counts are wanted
 VL_POST ?= yes
 
-# A bench takes its file lists and top module from its first test
-vl_first = $(firstword $(filter $(1)_%,$(TESTS)))
-vl_bench = $(firstword $(subst _, ,$(1)))
+# BENCHES
+# Tests with the same top module and file lists share one build, named by the
+# prefix of the first such test.
+vl_prefix = $(firstword $(subst _, ,$(1)))
+vl_empty :=
+vl_space := $(vl_empty) $(vl_empty)
+vl_key = $(subst $(vl_space),+,$(strip $($(1).top) $($(1).files)))
 
+$(foreach t,$(TESTS),$(if $(vl_bench_of.$(call vl_key,$(t))),,\
+  $(eval vl_bench_of.$(call vl_key,$(t)) := $(if $(filter $(call vl_prefix,$(t)),$(VL_BENCHES)),$(t),$(call vl_prefix,$(t))))\
+  $(eval VL_BENCHES += $(vl_bench_of.$(call vl_key,$(t))))\
+  $(eval vl_first.$(vl_bench_of.$(call vl_key,$(t))) := $(t))\
+  $(eval vl_top.$(vl_bench_of.$(call vl_key,$(t))) := $($(t).top))))
+
+vl_bench = $(vl_bench_of.$(call vl_key,$(1)))
+vl_dir = $(BUILD)/vl-$(call vl_bench,$(1))/$(1)
+
+VL_SOURCES := $(shell find $(ROOT)/rtl $(ROOT)/dv -name '*.v' -o -name '*.vh' -o -name '*.sv' \
+  -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' -o -name '*.cpp')
+
+# The model's own makefile runs as a sub-make, so that its compiles share the
+# caller's job slots with every other bench and test.
+define vl_build
+$(BUILD)/vl-$(1)/V$(vl_top.$(1)).mk: $(VL_SOURCES) $(ROOT)/dv/verilator.mk
+	@rm -rf $(BUILD)/vl-$(1) && mkdir -p $(BUILD)/vl-$(1)
+	@if ! $(VL) $(VL_OPTS) $(VL_COVER) $(addprefix -F $(ROOT)/,$($(vl_first.$(1)).files)) \
+	  --top-module $(vl_top.$(1)) -Mdir $(BUILD)/vl-$(1) -o Vbench >$(BUILD)/vl-$(1).log 2>&1; \
+	then tail -n 20 $(BUILD)/vl-$(1).log; echo "BROKEN $(1) (log: $(BUILD)/vl-$(1).log)"; rm -f $$@; exit 1; fi
+
+$(BUILD)/vl-$(1)/Vbench: $(BUILD)/vl-$(1)/V$(vl_top.$(1)).mk $(ROOT)/dv/coverage/vl_objs.mk
+	@start=$$$$(date +%s); if $(MAKE) --no-print-directory -C $(BUILD)/vl-$(1) -f V$(vl_top.$(1)).mk \
+	  -f $(ROOT)/dv/coverage/vl_objs.mk Vbench VL_CXX_OPT=$(VL_CXX_OPT) VL_BIG_LINES=$(VL_BIG_LINES) \
+	  >>$(BUILD)/vl-$(1).log 2>&1; then times >>$(BUILD)/vl-$(1).log; \
+	  echo "BUILT $(1), compiled in $$$$(($$$$(date +%s) - start)) s"; \
+	else tail -n 20 $(BUILD)/vl-$(1).log; echo "BROKEN $(1) (log: $(BUILD)/vl-$(1).log)"; exit 1; fi
+endef
+$(foreach b,$(VL_BENCHES),$(eval $(call vl_build,$(b))))
+
+# A bench can also be named by the prefix of any of its tests
 vl-%:
-	$(if $(call vl_first,$*),,$(error no tests for bench $*))
-	@mkdir -p $(BUILD)/vl-$*
-	$(VL) $(VL_OPTS) $(VL_COVER) $(addprefix -F $(ROOT)/,$($(call vl_first,$*).files)) \
-	  --top-module $($(call vl_first,$*).top) -Mdir $(BUILD)/vl-$* -o Vbench
+	$(if $(filter $*_%,$(TESTS)),,$(error no tests for bench $*))
+	@$(MAKE) --no-print-directory $(BUILD)/vl-$(call vl_bench,$(firstword $(filter $*_%,$(TESTS))))/Vbench
 
+# RUNS
 # A companion test named in the pre step runs under Verilator too, into the
-# same bench folder, where the test looks for its output.
+# same bench folder, where the test looks for its output. A random start state
+# reaches every 4-state variable, not only the unit under test.
 vl_pre = $(subst -C $(ROOT) test-,-C $(ROOT) vl-run-,$($(1).pre))
 
-# A random start state reaches every 4-state variable, not only the unit under test
+$(foreach t,$(TESTS),$(eval vl-run-$(t): $(BUILD)/vl-$(call vl_bench,$(t))/Vbench))
+
 vl-run-%:
-	$(if $(VL_BUILT),,@$(MAKE) --no-print-directory vl-$(call vl_bench,$*))
-	@rm -rf $(BUILD)/vl-$(call vl_bench,$*)/$* && mkdir -p $(BUILD)/vl-$(call vl_bench,$*)/$*
-	$(if $($*.pre),cd $(BUILD)/vl-$(call vl_bench,$*)/$* && $(call vl_pre,$*))
-	cd $(BUILD)/vl-$(call vl_bench,$*)/$* && ../Vbench +verilator+seed+$(or $($*.seed),$(SEED)) \
+	@$(MAKE) --no-print-directory $(BUILD)/vl-$(call vl_bench,$*)/Vbench
+	@rm -rf $(call vl_dir,$*) && mkdir -p $(call vl_dir,$*)
+	$(if $($*.pre),cd $(call vl_dir,$*) && $(call vl_pre,$*))
+	cd $(call vl_dir,$*) && timeout $(VL_TIMEOUT) ../Vbench +verilator+seed+$(or $($*.seed),$(SEED)) \
 	  $(if $($*.random_init),+verilator+rand+reset+2) $($*.args)
-	$(if $(and $(VL_POST),$($*.post)),cd $(BUILD)/vl-$(call vl_bench,$*)/$* && $($*.post))
+	$(if $(and $(VL_POST),$($*.post)),cd $(call vl_dir,$*) && $($*.post))

@@ -1,0 +1,13 @@
+# Read after the model's own makefile, in the bench's build folder
+OPT_FAST := $(VL_CXX_OPT)
+OPT_GLOBAL := $(VL_CXX_OPT)
+
+# A test sequence with its tasks inlined becomes one coroutine of 25,000 to
+# 100,000 lines, which output splitting cannot divide. The C++ compiler needs
+# many minutes for it with any optimisation, so files holding such a function
+# compile at -O0, without the precompiled header, which is valid only at one
+# level.
+VL_BIG_OBJS := $(shell awk '/^VlCoroutine .* [{]$$/ {start = FNR} \
+  /^[}]$$/ && start {if (FNR - start > $(VL_BIG_LINES)) print FILENAME; start = 0}' *.cpp | sort -u)
+$(VL_BIG_OBJS:.cpp=.o): OPT_FAST := -O0
+$(VL_BIG_OBJS:.cpp=.o): VK_PCH_I_FAST := -include $(VM_PREFIX)__pch.h
