@@ -567,10 +567,13 @@ SRAM macro's behavioural model, the SECDED constant functions (evaluated
 only at elaboration) and the unreachable default arm of the FLR state
 machine. No test is left out.
 
-Most of the build time goes into one C++ function per top-level bench, the
-test sequence with its tasks inlined (about 100,000 lines in the recovery
-bench). Output splitting cannot divide it, so files above 3 MB compile at
-``-O0`` and the rest at ``-O1``. Each test runs under a one-hour limit.
+Under Verilator the test sequence of a top-level bench, with its tasks
+inlined, becomes one C++ coroutine of 25,000 to 100,000 lines. Output
+splitting cannot divide it, and the compiler needs many minutes for it at any
+optimisation level, so a file holding a coroutine longer than 10,000 lines
+compiles at ``-O0``. The rest of the model compiles at ``-O1``, because a test
+runs more than twice as long at ``-O0`` (``ats_basic``). Each test runs under
+a one-hour limit.
 
 The cover points are ``cover property`` statements in
 ``dv/checkers/cm_cover.sv`` and ``dv/checkers/cm_flr_cover.sv``, bound into
@@ -652,17 +655,21 @@ none does yet.
      - a message descriptor offered to the TX arbiter is withdrawn because
        its vector may no longer be sent
      - ats_master_off, ring_stress
-   * - c_flr_staged, c_flr_on_port
+   * - c_flr_staged
      - a VF FLR starts while one of its ring entries is staged in the ring
-       engine, or while its entry is on the TX port
-     - rec_flr_inflight
+       engine
+     - rec_flr_inflight, rec_flr_inflight_ats, rec_flr_mission,
+       rec_wb_queued
    * - c_flr_numbered
      - a VF FLR starts while one of its ring entries holds a translation
        number
-     - rec_flr_inflight_ats
+     - ats_dr1, rec_flr_inflight_ats
+   * - c_flr_on_port
+     - a VF FLR starts while one of its ring entries is on the TX port
+     - rec_flr_inflight, rec_flr_inflight_ats, rec_wb_queued
    * - c_flr_ring_work
      - ring work of the function is left in the third cycle of its FLR
-     - rec_flr_inflight
+     - ats_dr1, rec_flr_inflight, rec_flr_inflight_ats, rec_flr_mission
 
 Random top-level test
 =====================
