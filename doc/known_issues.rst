@@ -16,13 +16,6 @@ No test fails at present.
 Features not built
 ==================
 
-- ``make coverage`` runs outside CI, because a full run took over 28
-  minutes here, most of it compiling the recovery bench. Without the
-  recovery bench, line coverage of the RTL is 99.6% and branch coverage
-  98.9%. The four cover points that no test reached in that run are hit by
-  ``ats_credits_zero`` and ``hl_master_off`` in their own Verilator runs,
-  but the whole target has not been run since. The test plan lists the
-  uncovered branches.
 - ``make pnr``, ``make equiv``, ``make equiv-routed`` and ``make gl`` run
   outside CI, as a release step. The layout goes unit by unit (see the
   layout notes in ``pnr/``).
@@ -147,14 +140,15 @@ Weaknesses
 Verilator
 =========
 
-Every bench builds under Verilator with ``make vl-<bench>``, where a bench
-is named by the prefix of its tests, and ``make vl-run-<test>`` runs one
-test with its own arguments and seed. The tests pass there, with these
+Every bench builds under Verilator with ``make vl-<prefix>``. Tests with
+the same top module and file lists share one build, named by the prefix of
+the first of them (``msix_table`` uses the ring build), and
+``make vl-run-<test>`` runs one test with its own arguments and seed. The tests pass there, with these
 limits:
 
-- Two ``vl-run`` calls of one bench started at once collide in its build
-  folder unless the bench is built first and both run with ``VL_BUILT=1``,
-  as ``make coverage`` does.
+- A bench is rebuilt only when a source under ``rtl`` or ``dv`` changes.
+  Two separate ``make`` calls that rebuild one bench at the same time
+  collide in its build folder.
 - When one process makes two non-blocking writes to a variable in the same
   time step, Verilator keeps the first. A driver
   must not clear a signal at the end of one transfer and set it again for
