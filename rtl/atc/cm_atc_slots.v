@@ -202,7 +202,11 @@ module cm_atc_slots (
     end
   end
 
-  assign rx_hold = |due_wait;
+  // The hold is a flop loaded from the next state of the slots, to keep the
+  // slot decode off the ready output.
+  reg hold_q;
+
+  assign rx_hold = hold_q;
 
   wire to_fire = !cpl_valid && (|due_wait);
   wire to_fault = to_fire && !stale_q[to_slot];
@@ -254,10 +258,6 @@ module cm_atc_slots (
   wire miss_push = miss_ok && !miss_merge;
   wire [NW-1:0] held_free = ~held_valid_q;
   wire [NW-1:0] push_vec = miss_push ? (held_free & ~(held_free - 1'b1)) : {NW{1'b0}};
-  wire [2:0] held_used = {2'd0, held_valid_q[0]} + {2'd0, held_valid_q[1]} + {2'd0, held_valid_q[2]}
-      + {2'd0, held_valid_q[3]};
-
-  assign lk_room = held_used <= 3'd2;
 
   // ALLOCATION
   // One request takes the lowest free slot per cycle, an owed retry ahead of
@@ -275,6 +275,26 @@ module cm_atc_slots (
   wire [NS-1:0] owe_taken = alloc_owe ? owe_first : {NS{1'b0}};
   wire [NW-1:0] held_taken = (alloc_any && !alloc_owe) ? held_first : {NW{1'b0}};
   wire alloc_ask = (|(owe_taken & slot_ask)) || (|(held_taken & held_ask));
+
+  // The room flag is a flop loaded from the next held places, to keep the
+  // count off the lookup ready output. A place stays held unless it is
+  // taken or its function lost the right to ask, and a push fills one free
+  // place. The late push only selects between two counts.
+  wire [NW-1:0] held_stay = held_ok & ~held_taken;
+  wire [2:0] stay_used = {2'd0, held_stay[0]} + {2'd0, held_stay[1]} + {2'd0, held_stay[2]}
+      + {2'd0, held_stay[3]};
+  wire push_any = miss_push && !(&held_valid_q);
+  reg room_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= 1'b1;
+    end else begin
+      room_q <= push_any ? (stay_used <= 3'd1) : (stay_used <= 3'd2);
+    end
+  end
+
+  assign lk_room = room_q;
 
   reg [5:0] alloc_func;
   reg [PW-1:0] alloc_page;
@@ -465,6 +485,26 @@ module cm_atc_slots (
           stale_q[s] <= 1'b1;
         end
       end
+    end
+  end
+
+  // RX HOLD
+  // A waiting slot stays waiting unless it is sent, completed or timed out,
+  // and every way into waiting clears the due bit.
+  reg [NS-1:0] due_wait_next;
+
+  always @(*) begin
+    for (s = 0; s < NS; s = s + 1) begin
+      due_wait_next[s] = wait_vec[s] && !(req_take && req_vec[s]) && !expire_vec[s]
+          && !(cpl_vec[s] && cpl_live) && (due_q[s] || (now_q == deadline_q[s]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= |due_wait_next;
     end
   end
 
