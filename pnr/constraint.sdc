@@ -44,28 +44,31 @@ if {$design eq "cm_top"} {
 # A unit port has the name of the top-level net it sits on, so one rule by
 # name sets both ends of every net. On every net the sender's output delay and
 # the receiver's input delay add up to 110 % of the period, which leaves 10 %
-# (208 ps) to the wire and its buffers. Most unit outputs leave a register, so
-# a sender keeps 20 % and its receiver gets 70 %. The minimum delays agree as
-# well: an output holds for 4 % of the period (83 ps), and a receiver counts on
-# no more. A unit's clock tree reaches its flops about 55 ps after the clock pin
-# at the fast corner, so a registered output holds for about 100 ps.
+# (208 ps) to the wire and its buffers. Port delays count from the clock pin,
+# so the insertion delay of the sender's tree (about 200 ps at the slow
+# corner) is spent inside its output budget, while the receiver's tree adds
+# the same to its input budget. On the chip the two trees cancel. Most unit
+# outputs leave a register and a few gates, so a sender keeps 30 % of the
+# period for tree, clock-to-Q and logic, and its receiver gets 60 %.
+# The minimum delays agree as well: an output holds for 4 % of the period
+# (83 ps), and a receiver counts on no more. A unit's clock tree reaches its
+# flops about 55 ps after the clock pin at the fast corner, so a registered
+# output holds for about 100 ps.
 # The synthesis constraints carry the same budgets, so change both together.
 if {$design ne "cm_top"} {
-  # The clock tree of a unit reaches its flops about 200 ps after the clock pin
-  # at the slow corner (117 ps in cm_ctl, 219 ps in cm_atc), which counts
-  # against every output and for every input. Synthesis is told so, because it
-  # times with ideal clocks. Once the tree is built, its own delay counts.
+  # Synthesis and placement time with ideal clocks, so they are given the
+  # tree's delay at the slow corner (117 ps in cm_ctl, 219 ps in cm_atc).
+  # Once the tree is built, its own delay counts.
   set_clock_latency 200 [get_clocks clk]
 
   set data_inputs [all_inputs -no_clocks]
-  set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $data_inputs
+  set_input_delay -max [expr {0.40 * $clk_period}] -clock clk $data_inputs
   set_input_delay -min [expr {0.04 * $clk_period}] -clock clk $data_inputs
-  set_output_delay -max [expr {0.80 * $clk_period}] -clock clk [all_outputs]
+  set_output_delay -max [expr {0.70 * $clk_period}] -clock clk [all_outputs]
   set_output_delay -min [expr {-0.04 * $clk_period}] -clock clk [all_outputs]
 
   # Nets on a port of cm_top. The controller's 30 % and the wire leave the
-  # unit 60 % of the period. ats_en is not among them, because cm_top registers
-  # it before the units.
+  # unit 60 % of the period.
   port_budget [ports_named {
     rx_valid rx_ready rx_sop rx_eop rx_data rx_func rx_np_ok
     tx_valid tx_ready tx_sop tx_eop tx_data
@@ -77,20 +80,37 @@ if {$design ne "cm_top"} {
     src_bit src_valid
   }] 0.40 0.40
 
-  # Outputs read through a multiplexer, such as the head of a queue, and
-  # outputs that an input of the same unit reaches through logic, mostly a
-  # ready that answers a valid in the same cycle. The period is split evenly
-  # between the two units. A through path gets 15 %, because its input
-  # arrives at 30 % like any other, so an input that reaches a listed output
-  # must not be listed itself.
+  # Outputs that leave a flop with at most one gate after it, and whose
+  # receiver has a long path behind the port or passes the net on to an
+  # output. The sender needs only tree and clock-to-Q, so it keeps 20 % and
+  # the receiver gets 70 %.
   port_budget [ports_named {
-    rxd_txa_sop rxd_txa_eop rxd_txa_data
+    atc_txa_inv_valid dma_txa_valid msix_txa_valid atc_txa_req_valid
+    rxd_ctl_err_func
+  }] 0.30 0.80
+
+  # Nets split evenly: queue heads that both ends read through logic, outputs
+  # with a deep cone and a short receiver, and the readies of the transmit
+  # arbiter. The valids that reach these readies arrive at 30 %, which leaves
+  # the arbiter 15 % of the period.
+  port_budget [ports_named {
+    rxd_txa_sop rxd_txa_eop dma_txa_sop dma_txa_eop dma_txa_data
+    sfe_health_event sfe_src_state cnd_pool_digest cnd_pool_src
+    txa_msix_ready txa_atc_inv_ready
+  }] 0.55 0.55
+
+  # Queue heads read through a multiplexer, and outputs that an input of the
+  # default class reaches through logic. The sender keeps 55 %, so a path
+  # from an input at 40 % to a listed output has 15 % of the period. An input
+  # that reaches an output of this class must therefore arrive by 40 %, and
+  # one that reaches an output of the even class by 30 %.
+  port_budget [ports_named {
+    rxd_txa_data
     rxd_atc_valid rxd_atc_sop rxd_atc_eop rxd_atc_data rxd_atc_func
     rxd_hrt_func rxd_hrt_rid rxd_hrt_tag rxd_hrt_tc rxd_hrt_attr rxd_hrt_len
     rxd_hrt_la rxd_hrt_bc rxd_hrt_arrival
-    dma_txa_sop dma_txa_eop dma_txa_data pool_hrt_level sfe_cnd_blk_data
-    cnd_sfe_blk_take pool_dma_req_ready dma_flr_done
-    txa_dma_ready txa_msix_ready txa_atc_inv_ready
-  }] 0.55 0.55
+    pool_hrt_level sfe_cnd_blk_data
+    cnd_sfe_blk_take pool_dma_req_ready dma_flr_done txa_dma_ready
+  }] 0.65 0.45
 }
 
