@@ -238,3 +238,33 @@ bind cm_atc cm_atc_chk u_cm_atc_chk (
     .lookup_match(u_look.match),
     .lookup_take(u_look.lk_take)
 );
+
+// The RX hold and the lookup room are flops loaded from next-state terms, so
+// each must equal the decode of the present state it stands for.
+module cm_atc_slots_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       rx_hold,
+    input logic       lk_room,
+    input logic [7:0] due_wait,
+    input logic [3:0] held_valid
+);
+
+  a_hold_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_hold == (|due_wait))
+  else $error("cm_atc_slots: RX hold %0b, slots due and waiting %b", rx_hold, due_wait);
+
+  a_room_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_room == ($countones(held_valid) <= 2))
+  else $error("cm_atc_slots: lookup room %0b with held misses %b", lk_room, held_valid);
+
+endmodule
+
+bind cm_atc_slots cm_atc_slots_chk u_cm_atc_slots_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rx_hold(rx_hold),
+    .lk_room(lk_room),
+    .due_wait(due_wait),
+    .held_valid(held_valid_q)
+);
