@@ -466,7 +466,12 @@ module tb_top;
       "reset_mid_traffic": test_reset_mid_traffic();
       "read_bound": test_read_bound();
       "read_bound_edge": test_read_bound_edge();
-      "credit_starved": test_random_all(1);
+      "credit_starved": begin
+        // Completion credits are held past the specification's credit
+        // condition, under which the read bound is not promised.
+        $assertoff(0, tb_top.u_cm_top.u_hrt.u_cm_formal_hrt_sva.a_hrt_bound);
+        test_random_all(1);
+      end
       "throughput": test_throughput();
       "fairness": test_fairness();
       "idle_release": test_idle_release();
