@@ -40,14 +40,6 @@ Targets not met or not measured
   8 completion header and 32 data credits and returns each within 64
   cycles. With 3 header credits returned up to 118 cycles late, a read
   completed 2,788 cycles after arrival (``make test-top_credit_starved``).
-- Whole-design synthesis at the slow corner misses 480 MHz by 1.8 ps on
-  one endpoint of the translation cache (a completion header register into
-  a request slot's function register), while its layout estimate meets the
-  clock with 8 ps (``make synth``). Synthesis trades spare time for area,
-  and between runs on nearly the same RTL the worst unit moved by up to
-  60 ps. Every unit's own layout meets the clock at both corners with
-  232 ps or more (``make pnr``). Four rounds of pipelining took the miss
-  from 170 ps and 187 endpoints to this.
 - The 4,000-cycle FLR bound likewise assumes that posted credits return.
   A function with a TLP already taken by the TX arbiter must wait for it
   (about 4,510 cycles in ``rec_msix_early_late``, where credits come back
@@ -122,6 +114,13 @@ Weaknesses
   cycles. The clear proof takes about 11 minutes and runs outside CI
   (``make formal-atc_clear``). The read bound has no proof and is checked
   by SVA and the top-level tests in simulation.
+- Synthesis stops improving a path once it meets its budget, so slack moves
+  by up to 60 ps between runs on nearly the same RTL. ``make synth`` aims at
+  95% of the period to keep that much in hand, and the whole design then
+  meets 480 MHz with 30 ps in the worst unit (``cm_ctl``). Some unit ports
+  keep less than the 120 ps of synthesis slack that the layout notes ask
+  for (``txa_dma_ready``, ``rxd_txa_data``, ``sfe_health_event``), and
+  the tightest unit layouts meet WC setup by about 20 ps.
 - The gate-level run binds no checkers, because the flat netlist keeps no
   internal nets. The reference model and the entropy check judge it.
 - Mutants M16 and M25, reset values that no output can observe, are waived.
