@@ -111,9 +111,9 @@ Weaknesses
   still reach the pools.
 - Three proofs are bounded: the read ordering of the TX arbiter at 15
   cycles, the held-read tracker at 9 cycles and the cache's clear at 16
-  cycles. The clear proof takes about 11 minutes and runs outside CI
-  (``make formal-atc_clear``). The read bound has no proof and is checked
-  by SVA and the top-level tests in simulation.
+  cycles. The clear proof takes about ten minutes (571 s in its last run)
+  and runs outside CI (``make formal-atc_clear``). The read bound has no
+  proof and is checked by SVA and the top-level tests in simulation.
 - Synthesis stops improving a path once it meets its budget, so slack moves
   by up to 60 ps between runs on nearly the same RTL. ``make synth`` aims at
   95% of the period to keep that much in hand, and the whole design then
