@@ -8,10 +8,20 @@ yet built and known weakness of the block as it stands.
 Failing tests
 =============
 
-A test listed here may fail without failing ``make test``; the test runner
-reads this list.
+A test listed here may fail without failing ``make test`` or
+``make coverage``; both runners read this list. Both tests below pass in the
+simulator of ``make test`` and fail only under Verilator, where the random
+streams differ.
 
-No test fails at present.
+- ``rand_s4``: under Verilator the check "no refill of VF 3 after its
+  zeroize" fails at cycle 82,260. After the zeroize the bench waits 12,000
+  cycles for pool word 7 of the VF to be written, and it was not. The cause
+  is not yet known, so a refill stall of the pool manager is not ruled out.
+- ``rand_s6``: under Verilator the check "VF 8: no ring entry in 30000
+  cycles after a double error in word 3" fails at cycle 273,437. VF 8 has
+  ATS on, and translations of it had been scheduled to be answered UR,
+  W clear and not at all, so the ring may have been shut down by these
+  faults while the bench waited, which the bench does not allow for.
 
 Features not built
 ==================

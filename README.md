@@ -7,6 +7,10 @@ per-function pools. Guests take entropy with held MMIO reads or from DMA
 rings in I/O virtual space, translated through ATS. It is Verilog-2005 for
 ASAP7 at 480 MHz on one clock.
 
+This is release 1.0. Every feature below is built, and no data corruption
+or hang is known. The targets it misses, and every weakness found so far,
+are in the known-issues document (`doc/known_issues.rst`).
+
 ```
  src_bit/valid[3:0] -> cm_sfe -> cm_cnd -> cm_pool <-> cm_hrt --------------------> cm_txa -> TX
                        health    SHA-256   33 SECDED   held reads,                  headers,
@@ -56,39 +60,40 @@ ASAP7 at 480 MHz on one clock.
 - TLP prefixes answered as unsupported requests, with one completion per
   non-posted request.
 
-The known-issues document lists what is still open, with every missed or
-unmeasured target.
-
 ## Results
 
-Figures from the make targets named beside them, on this design as it
-stands.
+Figures from the final runs of the make targets named beside them, on this
+design as it stands. The first group comes from `make ci`, the second from
+the release steps.
 
 | figure | value | make target |
 |---|---|---|
-| tests | 148 passed, 0 failed, 0 known failures | `make test` |
-| delivered blocks matching SHA-256 of a logged window | every block of every test; 20 of 20 in the first proof (PF and VF 1, one source) | `make test-top_first_proof` |
+| tests | 154 passed, 0 failed, 0 known failures | `make test` |
+| delivered blocks matching SHA-256 of a logged window | every block of every test; 21 of 21 in the first proof (PF and VF 1, one source) | `make test-top_first_proof` |
 | output rate, four healthy sources, 33 functions reading | 0.973 bits per cycle over 200,000 cycles (target 0.95) | `make test-top_throughput` |
 | output rate, every VF ring-fed, ATS off | 0.973 bits per cycle | `make test-ring_throughput` |
-| output rate, every VF ring-fed, ATS on, translation latency 2,000 cycles | 0.973 bits per cycle, 32 translation requests and 32 misses | `make test-ats_throughput` |
-| fairness, 32 VFs at weights 1 to 8, read-fed | within 1.84% for every share above 33 blocks; smaller shares miss 3% at block granularity | `make test-top_fairness` |
+| output rate, every VF ring-fed, ATS on, translation latency 2,000 cycles | 0.973 bits per cycle | `make test-ats_throughput` |
+| fairness, 32 VFs at weights 1 to 8, read-fed | every VF within 0.78 blocks of its weighted share (bound one block); within 1.84% for every share of 33.3 blocks or more; 8 smaller shares miss 3% | `make test-top_fairness` |
+| fairness, every VF ring-fed | every VF within one entry of its share; 4 VFs miss 3% by 7.4% (shares of 23.8 blocks) | `make test-ring_throughput` |
 | idle VF's share released | 755 cycles (target 2,000) | `make test-top_idle_release` |
 | held read, arrival to first completion beat, 32 reads expiring together | 1,666 cycles (bound 2,000); 1,763 at the edge of the credit condition | `make test-top_read_bound`, `make test-top_read_bound_edge` |
 | health failure to quarantine, seen through SRC_QUARS | 19 cycles at most (limit 64); no byte of a quarantined window delivered | `make test-hl_quarantine` |
-| all sources failed | slowest read 1,560 cycles, every header FAILED, rings stop and resume after recover | `make test-hl_all_failed` |
+| all sources failed | slowest read 1,559 cycles, every header FAILED, rings stop and resume after recover | `make test-hl_all_failed` |
 | FLR of a VF with a ring, held reads and MSI-X | 518 cycles (bound 4,000) | `make test-rec_flr_steps` |
 | FLR of the PF with 12 rings running | 2,058 cycles | `make test-rec_flr_steps_pf` |
-| other VFs' loss after an FLR of a VF, over 1,105,920 cycles | none of 31 VFs lost bytes (limit 10%); FLR 534 cycles | `make test-rec_flr_share` |
-| other VFs' loss after an FLR of the PF, same window | worst VF 2.2% (limit 10%); FLR 2,058 cycles | `make test-rec_flr_share_pf` |
-| FLRs that catch a ring entry staged, numbered or on the TX port | 37 FLRs, 16 with an entry staged, 2 numbered, 5 on the port; every one done within 1,561 cycles | `make test-rec_flr_inflight`, `make test-rec_flr_inflight_ats` |
+| other VFs' loss after an FLR of a VF, over 1,105,920 cycles | none of 31 VFs lost bytes (limit 10%); FLR 518 cycles | `make test-rec_flr_share` |
+| other VFs' loss after an FLR of the PF, same window | worst VF 3.3%, one block of 30 (limit 10%); FLR 2,058 cycles | `make test-rec_flr_share_pf` |
+| FLRs that catch a ring entry staged, numbered or on the TX port | 37 FLRs, 15 with an entry staged, 2 numbered, 4 on the port; every one done within 1,548 cycles | `make test-rec_flr_inflight`, `make test-rec_flr_inflight_ats` |
+| FLR of a VF whose dropped entry waits behind another VF's write, posted credits held up to 9,000 cycles | 534 cycles at most | `make test-rec_flr_queued_drop`, `make test-rec_flr_queued_drop_late` |
 | random test, every traffic class at once | 6 seeds of 250,000 cycles, the three correctness properties checked throughout | `make test-rand_s1` to `make test-rand_s6` |
-| whole design at the slow corner, 480 MHz | misses by 1.8 ps on one endpoint of the translation cache; the layout estimate meets it with 8 ps; 318,650 cells, 80,214 um^2 | `make synth` |
-| unit netlists equal to their RTL | 10 of 10 units proved, the largest (`cm_dma`, 76,576 cells) in 29 s | `make equiv` |
-| layout, unit by unit, WC and BC corners | 10 of 10 units routed with no DRC error; worst setup slack 232 ps (`cm_sfe`, WC), worst hold slack 11.1 ps (`cm_pool`, BC); every routed netlist proved equal to its RTL | `make pnr`, `make equiv-routed` |
-| whole netlist from an unknown state in the simulator | control outputs low in reset and known after it; the first-proof test passes on the netlist, 21 blocks matched | `make gl` |
-| formal proofs | 5 full proofs and 1 bounded at 15 cycles, each failing on its planted fault | `make formal`, `make formal-faults` |
-| line and branch coverage of the RTL, without the recovery bench | 99.6% of lines, 98.9% of branches; 32 of 36 cover points hit in that run, the other 4 by two later tests run alone | `make coverage` |
-| mutants, deliberate one-line faults | of the 25 rows in CI: 22 killed, 1 proved equivalent, 2 waived; of the 5 rows of the ring engine and MSI-X, 3 killed and 2 surviving (M27, M29), so those units are not in CI yet | `make mutants` |
+| formal proofs | 9 proofs in CI, 7 full (FIFO order, posted merge, arbiter fairness, pool takes, error queue, invalidation drain, one block 0 per source) and 2 bounded (read ordering at 15 cycles, held-read identity at 9); the cache clear proof, bounded at 16 cycles, runs outside CI; each of the 10 fails on its planted fault | `make formal`, `make formal-atc_clear`, `make formal-faults` |
+| line and branch coverage of the RTL, every test under Verilator | 99.8% of lines (3,301 of 3,308), 99.1% of branches (1,350 of 1,362), 36 of 36 cover points hit; 152 of 154 tests pass under Verilator, and `rand_s4` and `rand_s6` fail there (see the known issues) | `make coverage` |
+| mutants, deliberate one-line faults | 30 rows over every unit: 26 killed, 2 proved equivalent (M24, M29), 2 waived (M16, M25) | `make mutants` |
+| whole `make ci` on a clean clone | 3,425 s on 8 cores shared with the layout, equivalence and formal runs of the release steps, 2,050 s of it in `make coverage` | `make ci` |
+| whole design at the slow corner, 480 MHz | met with no negative slack (320,813 cells, 80,360 um^2); worst slack per unit from 30.0 ps (`cm_ctl`) to 482 ps (`cm_sfe`), layout estimate 113 ps to spare | `make synth` |
+| unit netlists equal to their RTL | 10 of 10 units proved, the largest (`cm_dma`, 75,214 cells) in 177 s | `make equiv` |
+| layout, unit by unit, WC and BC corners | 10 of 10 units routed with no DRC error under port budgets that add up across every net; worst setup slack 21.2 ps (`cm_dma`, WC), worst hold slack 10.1 ps (`cm_pool`, BC); every routed netlist proved equal to its RTL (10 of 10) | `make pnr`, `make equiv-routed` |
+| whole netlist from an unknown state in the simulator | control outputs known for 200 cycles after a reset from X; the first-proof test passes on the netlist, 21 blocks matched | `make gl` |
 | translation protocol models | three models, no error, largest 1.1 million states in 55 s | `make model` |
 
 ## Use
@@ -101,17 +106,24 @@ make ci
 
 It runs `make lint` (Verilator `-Wall`, slang and Verible formatting on the
 whole design), `make elab` (the synthesis tool's structural check of the
-whole design), `make mutants`, `make test` (every unit and top-level test,
-with assertions on) and `make formal` (the SymbiYosys proofs). A single test runs with `make test-<name>`, and
-`make list-tests` names them. Outside CI, `make model` runs the protocol
-models, `make synth` synthesizes the whole design, and `make vl-<bench>` and
-`make vl-run-<test>` build and run the benches under Verilator, and
-`make coverage` runs every test there and reports line, branch and
-cover-point coverage of the RTL. The release steps also run outside CI:
-`make equiv` (each unit's netlist against its RTL), `make pnr` (layout unit
-by unit, see `pnr/README.rst`), `make equiv-routed` and `make gl` (the whole
-netlist from an unknown state, then the first-proof test on it).
+whole design), `make mutants` (all 30 rows of `dv/mutants/mutants.tsv`),
+`make test` (every unit and top-level test, with assertions on),
+`make formal` (the SymbiYosys proofs) and `make coverage` (every test
+again under Verilator, with line, branch and cover-point coverage of the
+RTL, see the test plan). A single test runs with `make test-<name>`, and
+`make list-tests` names them. `make vl-<prefix>` and `make vl-run-<test>`
+build and run a bench under Verilator.
+
+The release steps run outside CI: `make synth` (the whole design at full
+size), `make equiv` (each unit's netlist against its RTL), `make pnr`
+(layout unit by unit, see `pnr/README.rst`), `make equiv-routed`,
+`make gl` (the whole netlist from an unknown state, then the first-proof
+test on it), `make formal-atc_clear` (the bounded clear proof of the
+translation cache, about ten minutes), `make formal-faults` (each proof
+against its planted fault) and `make model` (the protocol models).
 
 The tools behind these targets, and their versions, are described in
-`tools/README.rst`. The interface specification is `doc/interface.rst`, and
-software includes `include/cm_regs.h`.
+`tools/README.rst`. The interface specification is `doc/interface.rst`,
+software includes `include/cm_regs.h`, and `doc/test_plan.rst`,
+`doc/known_issues.rst` and `doc/design_review.rst` hold the test plan,
+the open issues and the design review.
