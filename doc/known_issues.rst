@@ -14,14 +14,21 @@ simulator of ``make test`` and fail only under Verilator, where the random
 streams differ.
 
 - ``rand_s4``: under Verilator the check "no refill of VF 3 after its
-  zeroize" fails at cycle 82,260. After the zeroize the bench waits 12,000
-  cycles for pool word 7 of the VF to be written, and it was not. The cause
-  is not yet known, so a refill stall of the pool manager is not ruled out.
+  zeroize" fails at cycle 82,260. The bench waits 12,000 edges of ``clk``,
+  which is 6,000 cycles, for the first refill of the zeroized pool. The
+  pool manager was serving a round of about 13 functions at one digest per
+  290 cycles, as weighted deficit round robin must, and VF 3 was about three
+  digests from its grant when the bench gave up. The specification sets no
+  bound on a refill after a zeroize. The bench needs a window of about
+  20,000 cycles.
 - ``rand_s6``: under Verilator the check "VF 8: no ring entry in 30000
-  cycles after a double error in word 3" fails at cycle 273,437. VF 8 has
-  ATS on, and translations of it had been scheduled to be answered UR,
-  W clear and not at all, so the ring may have been shut down by these
-  faults while the bench waited, which the bench does not allow for.
+  cycles after a double error in word 3" fails at cycle 273,437. With no
+  ring VF free of ATS, the bench took VF 8, which still had forced
+  translation answers queued (UR, W clear). A UR that arrived while bus
+  mastering was off and the W clear after it made two faults in a row, so
+  the ring shut down with cause 7, as the specification requires, while the
+  bench held it from being restarted. The bench must pick a VF with no
+  forced answers owed and restart a ring that a fault shuts down.
 
 Features not built
 ==================

@@ -119,8 +119,9 @@ module cm_atc_slots (
   integer           s;
 
   // FUNCTIONS ALLOWED TO ASK
-  // Registered here for timing. A request picked in the cycle ATS enable or
-  // bus mastering falls has already been marked stale by the fall.
+  // Registered here for timing. A request picked in the cycle ATS enable
+  // falls has already been marked stale by the fall. One picked as bus
+  // mastering falls is sent and answered like any other.
   wire    [ NF-1:0] may_ask = ats_en & bus_master_en & ~flr_busy;
   reg     [ NF-1:0] may_ask_q;
 

@@ -87,7 +87,7 @@ the release steps.
 | FLR of a VF whose dropped entry waits behind another VF's write, posted credits held up to 9,000 cycles | 534 cycles at most | `make test-rec_flr_queued_drop`, `make test-rec_flr_queued_drop_late` |
 | random test, every traffic class at once | 6 seeds of 250,000 cycles, the three correctness properties checked throughout | `make test-rand_s1` to `make test-rand_s6` |
 | formal proofs | 9 proofs in CI, 7 full (FIFO order, posted merge, arbiter fairness, pool takes, error queue, invalidation drain, one block 0 per source) and 2 bounded (read ordering at 15 cycles, held-read identity at 9); the cache clear proof, bounded at 16 cycles, runs outside CI; each of the 10 fails on its planted fault | `make formal`, `make formal-atc_clear`, `make formal-faults` |
-| line and branch coverage of the RTL, every test under Verilator | 99.8% of lines (3,301 of 3,308), 99.1% of branches (1,350 of 1,362), 36 of 36 cover points hit; 152 of 154 tests pass under Verilator, and `rand_s4` and `rand_s6` fail there (see the known issues) | `make coverage` |
+| line and branch coverage of the RTL, every test under Verilator | 99.8% of lines (3,301 of 3,308), 99.1% of branches (1,350 of 1,362), 36 of 36 cover points hit; 152 of 154 tests pass under Verilator, and `rand_s4` and `rand_s6` fail there on two bench faults (see the known issues) | `make coverage` |
 | mutants, deliberate one-line faults | 30 rows over every unit: 26 killed, 2 proved equivalent (M24, M29), 2 waived (M16, M25) | `make mutants` |
 | whole `make ci` on a clean clone | 3,425 s on 8 cores shared with the layout, equivalence and formal runs of the release steps, 2,050 s of it in `make coverage` | `make ci` |
 | whole design at the slow corner, 480 MHz | met with no negative slack (320,813 cells, 80,360 um^2); worst slack per unit from 30.0 ps (`cm_ctl`) to 482 ps (`cm_sfe`), layout estimate 113 ps to spare | `make synth` |
