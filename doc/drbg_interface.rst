@@ -1,0 +1,832 @@
+=====================
+cm_drbg interface
+=====================
+
+cm_drbg is a CTR_DRBG expansion engine after NIST SP 800-90A Rev. 1 (section
+10.2.1) with AES-256, no derivation function and a seed length of 384 bits.
+It keeps one instance per function of Chamomile-EP, 33 in all (PF and 32
+VFs), and reseeds each instance through a seed port from a full-entropy
+source. With Chamomile-EP that source is the function's own pool, but any
+source that answers the seed port can feed the engine. Everything runs on one
+clock, ``clk`` at 480 MHz, with one active-low asynchronous reset.
+
+This document fixes what is seen at the ports and registers. Section
+"Unit interfaces" fixes the boundaries between the units inside the block.
+
+Ports
+=====
+
+All ports are synchronous to the rising edge of ``clk`` except ``rst_n``.
+A transfer happens in a cycle where valid and ready are both high. Valid,
+once high, stays high with its data stable until the transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - 480 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - active-low asynchronous reset, released inside through a synchronizer
+   * - ``cmd_valid``, ``cmd_ready``
+     - in, out
+     - 1
+     - command beat handshake
+   * - ``cmd_sop``, ``cmd_eop``
+     - in
+     - 1
+     - first and last beat of a command
+   * - ``cmd_data``
+     - in
+     - 128
+     - command beat
+   * - ``rsp_valid``, ``rsp_ready``
+     - out, in
+     - 1
+     - response beat handshake
+   * - ``rsp_data``
+     - out
+     - 128
+     - one output block, or zero on a beat without data
+   * - ``rsp_instance``
+     - out
+     - 6
+     - instance of the command answered
+   * - ``rsp_tag``
+     - out
+     - 8
+     - tag of the command answered
+   * - ``rsp_last``
+     - out
+     - 1
+     - last beat of a response
+   * - ``rsp_status``
+     - out
+     - 3
+     - status, OK on every beat but the last
+   * - ``seed_req_valid``, ``seed_req_ready``
+     - out, in
+     - 1
+     - seed request handshake
+   * - ``seed_req_instance``
+     - out
+     - 6
+     - instance that wants a seed
+   * - ``seed_req_gen``
+     - out
+     - 1
+     - generation bit of the request
+   * - ``seed_rsp_valid``, ``seed_rsp_ready``
+     - in, out
+     - 1
+     - seed response beat handshake
+   * - ``seed_rsp_instance``
+     - in
+     - 6
+     - instance of the request answered
+   * - ``seed_rsp_gen``
+     - in
+     - 1
+     - generation bit echoed from the request
+   * - ``seed_rsp_data``
+     - in
+     - 128
+     - seed beat
+   * - ``seed_rsp_last``
+     - in
+     - 1
+     - last beat of a seed response
+   * - ``seed_rsp_status``
+     - in
+     - 2
+     - seed status, the same on every beat of a response
+   * - ``reg_valid``, ``reg_ready``
+     - in, out
+     - 1
+     - register request handshake
+   * - ``reg_write``
+     - in
+     - 1
+     - write when high, read when low
+   * - ``reg_addr``
+     - in
+     - 10
+     - byte address, bits 1:0 ignored
+   * - ``reg_wdata``
+     - in
+     - 32
+     - write data
+   * - ``reg_rvalid``
+     - out
+     - 1
+     - read data valid, exactly one cycle after the read is taken
+   * - ``reg_rdata``
+     - out
+     - 32
+     - read data
+   * - ``flr_req``
+     - in
+     - 33
+     - function level reset of instance f, bit f
+   * - ``flr_done``
+     - out
+     - 33
+     - FLR of instance f finished, bit f
+   * - ``err_valid``
+     - out
+     - 1
+     - error event, a one-cycle pulse
+   * - ``err_instance``
+     - out
+     - 6
+     - instance of the error event (33 for the self-test)
+   * - ``err_cause``
+     - out
+     - 2
+     - cause of the error event
+   * - ``kat_fail``
+     - out
+     - 1
+     - the last self-test failed
+
+Byte order
+----------
+
+Every 128-bit beat of a string, a seed or an output block carries 16 bytes of
+the SP 800-90A bit string, the first byte in bits 127:120. A 384-bit string
+or seed is three beats, first beat first. The counter ``V`` and the AES
+blocks use the same order, so block ``V`` is the 128-bit number on the beat.
+
+Status codes
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``rsp_status``
+     - name
+     - meaning
+   * - 0
+     - OK
+     - command done
+   * - 1
+     - BUSY
+     - the instance already holds two commands, refused at once
+   * - 2
+     - NOT_INSTANTIATED
+     - reseed or generate on an instance that is not instantiated
+   * - 3
+     - NO_ENTROPY
+     - the seed could not be had, the instance state is unchanged
+   * - 4
+     - ABORTED
+     - ended by an FLR of the instance
+   * - 5
+     - FAILED
+     - the instance or the engine has failed
+   * - 6
+     - BAD_COMMAND
+     - malformed command, refused at once
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``seed_rsp_status``
+     - name
+   * - 0
+     - OK
+   * - 1
+     - EMPTY
+   * - 2
+     - UNHEALTHY
+   * - 3
+     - RESET
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``err_cause``
+     - meaning
+   * - 1
+     - self-test failed (instance 33)
+   * - 2
+     - state-store double error of the instance
+
+Commands
+========
+
+A command is one beat, or four beats when it carries a string. Its first beat
+holds these fields. Bits not listed are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - values
+   * - 2:0
+     - opcode
+     - 1 instantiate, 2 reseed, 3 generate, 4 uninstantiate
+   * - 13:8
+     - instance
+     - 0 to 32
+   * - 23:16
+     - tag
+     - any, returned on every response beat
+   * - 40:32
+     - count
+     - generate only, output blocks of 16 bytes, 1 to 256
+   * - 48
+     - prediction resistance
+     - generate only
+   * - 49
+     - string present
+     - personalization string (instantiate) or additional input (reseed,
+       generate), in the three beats that follow
+
+Each instance is uninstantiated, ready or failed. Its state is
+{Key 256, V 128, reseed counter 48}, and no port ever shows it. Reset and FLR
+leave every instance uninstantiated with a zero state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - steps
+     - responses
+   * - instantiate
+     - fetch a seed, XOR the personalization string (zero if none), Update
+       from Key = 0 and V = 0, counter = 1, instance ready
+     - OK, NO_ENTROPY, FAILED
+   * - reseed
+     - fetch a seed, XOR the additional input (zero if none), Update from
+       the current state, counter = 1
+     - OK, NOT_INSTANTIATED, NO_ENTROPY, FAILED
+   * - generate
+     - see below
+     - count data beats then OK on the last, or one beat of
+       NOT_INSTANTIATED, NO_ENTROPY or FAILED
+   * - uninstantiate
+     - zero the state, instance uninstantiated (also from failed)
+     - OK
+
+Update(data) encrypts V+1, V+2 and V+3 under the current key, XORs the 384
+bits with data, and takes the new key from the first 256 bits and the new V
+from the last 128. V counts modulo 2^128.
+
+A generate of n blocks with additional input A (zero when absent) runs the
+generate function of SP 800-90A, section 10.2.1.5.1:
+
+1. When prediction resistance is asked, or the counter is above the reseed
+   interval, it fetches a seed and reseeds with A (counter = 1), and then
+   goes on as if no additional input had been given (A = 0 and absent).
+2. When A is present, it runs Update(A).
+3. It outputs the n blocks AES(Key, V+1) to AES(Key, V+n), the first block
+   on the first beat, and V becomes V+n.
+4. It runs Update(A), with A = 0 when absent, and adds one to the counter.
+
+The reseed interval is compared when the generate starts, so a write of
+RESEED_INTERVAL affects the generates that start after it. A generate that
+gets NO_ENTROPY leaves the state unchanged and gives no data.
+
+An instantiate of a ready instance starts a fresh instance. A NO_ENTROPY
+answer to it leaves the old state in place. A failed instance answers
+FAILED to instantiate, reseed and generate, and only uninstantiate or an FLR
+leaves the failed state.
+
+Command checks
+--------------
+
+A beat taken with no command open starts a command if ``cmd_sop`` is high,
+and is dropped without response (counted in DROPPED_BEATS) if it is low. Every
+later beat belongs to the open command until a beat with ``cmd_eop`` closes it.
+``cmd_sop`` is ignored on those beats. Beats after the fourth are dropped. When
+a command closes, it is checked in this order and the first rule that applies
+gives its outcome:
+
+1. BAD_COMMAND when the opcode is not 1 to 4, the instance is above 32, the
+   beat count is not 4 with a string or 1 without one, a generate count is
+   0 or above 256, or an uninstantiate carries a string.
+2. FAILED when the last self-test failed.
+3. ABORTED when the instance is in FLR (see FLR).
+4. BUSY when the instance already holds two commands.
+5. Otherwise the command is taken (counted in CMDS).
+
+The first four outcomes are refusals. A refusal is one beat with the first
+beat's instance field (six bits, as sent) and tag, and is answered at once:
+it may reach the response port before the responses of earlier commands of
+the same instance.
+
+Ordering
+--------
+
+- Every taken command gets exactly one response, unless an FLR ends it
+  before its response has started (see FLR).
+- Commands of one instance run one at a time in the order taken, and their
+  responses leave in that order.
+- Responses of different instances leave in any order, but the beats of
+  one response are never interleaved with beats of another response.
+- With every instance holding commands, a command waiting at the head of
+  its instance starts within 33 command starts of other instances. A
+  command starts when its instance is picked to run it.
+- Two commands of one instance are allowed, one running and one waiting. A
+  third is refused BUSY, so a busy instance never holds up the command port
+  for the others. ``cmd_ready`` falls only during reset and self-test, while
+  a string beat is written behind a sequencer read of the string store, or
+  when the refusal queue (four entries) is full.
+
+Seeds
+=====
+
+Each instance has at most one seed request outstanding. The engine has four
+seed buffers of 384 bits and sends a request only when one is free, so at
+most four requests are outstanding at once. A request carries the instance's
+generation bit, which flips with every request the instance sends. The
+requests of different instances may be answered in any order.
+
+An answer is three beats with status OK and ``seed_rsp_last`` on the third,
+or one beat with a status other than OK and ``seed_rsp_last`` high. The beats
+of one answer are consecutive transfers on the port. ``seed_rsp_ready`` is
+high whenever the engine is out of reset and not in self-test.
+
+An answer is taken only when its instance has a request outstanding and its
+generation bit matches. Every other beat is dropped and counted in
+SEED_LATE. A request that has not received its last beat within SEED_TIMEOUT
+cycles after it was sent ends: the command fails NO_ENTROPY and the rest of
+its answer is dropped as late. An answer with a status other than OK also
+fails the command NO_ENTROPY.
+
+A seed is XORed with the string and used by exactly one Update, and its
+buffer is cleared when that Update has taken it. Seeds are never cached or
+reused.
+
+FLR
+===
+
+The host raises ``flr_req[f]`` and holds it until the engine raises
+``flr_done[f]``. It then lowers ``flr_req[f]`` and the engine lowers
+``flr_done[f]`` in the next cycle. Instance f is in FLR from the cycle
+``flr_req[f]`` rises until ``flr_done[f]`` falls. An FLR of f:
+
+- drops f's commands that have not started, without responses;
+- ends f's running command. If its response has started on the port, one
+  beat with ``rsp_last`` high and status ABORTED (data zero) ends it.
+  Otherwise the command ends with no response;
+- discards f's output blocks in the pipeline and in the output FIFO;
+- cancels f's seed request (its answer is then late) and clears any seed
+  buffer held for f;
+- zeroes f's state and leaves f uninstantiated (also from failed).
+
+Refusals of f that were queued before the FLR are still delivered. A command
+for f that closes while f is in FLR is refused ABORTED. A command that closes
+within 16 cycles of a rise or a fall of ``flr_req[f]`` may be treated as if it
+had closed on either side. ``flr_done[f]`` rises within 64 cycles of
+``flr_req[f]`` when ``rsp_ready`` is high, and otherwise within 64 cycles of
+the ABORTED beat being taken. Other instances run on unaffected.
+
+Reset and self-test
+===================
+
+``rst_n`` resets everything. After it is released the state store zeroes
+all rows, and then the self-test runs through the real datapath:
+
+1. one AES-256 block, the known answer of FIPS 197, appendix C.3;
+2. on a reserved instance (33) with fixed seeds: instantiate with a
+   personalization string, generate of 2 blocks, reseed with additional
+   input, generate of 2 blocks with additional input.
+
+Every response must be OK and every output block must equal its stored
+constant. ``cmd_ready`` and ``seed_rsp_ready`` stay low from reset until the
+self-test ends, and ``cmd_ready`` rises within 2,000 cycles of the release of
+``rst_n``. The register port answers from the second cycle after the release
+of ``rst_n``.
+
+When the self-test fails, ``kat_fail`` rises and stays high, an error event
+with cause 1 and instance 33 is given, and every command that is not a
+BAD_COMMAND is refused FAILED. Writing 1 to CTRL.KAT_RUN reruns the self-test
+when the engine is idle (STATUS.IDLE), and is ignored otherwise. During a
+rerun ``cmd_ready`` and ``seed_rsp_ready`` are low and instance states are
+kept. A rerun that passes clears ``kat_fail``.
+
+Errors
+======
+
+The state store keeps each instance's key and V under a SECDED code. A single
+error is corrected and counted (ECC_SINGLE). A double error, found when a
+pass reads the state, puts the instance in the failed state, answers its
+command FAILED, counts ECC_DOUBLE and gives an error event with cause 2. A
+seed taken for that command is cleared. Error events are one-cycle pulses on
+``err_valid``, at most one per cycle.
+
+Registers
+=========
+
+Registers are 32 bits at the byte addresses below. A read of an address not
+listed returns zero, and a write to it is ignored. ``reg_ready`` is high out
+of reset. A read returns its data on ``reg_rvalid`` exactly one cycle after it
+is taken. A write takes effect in the cycle after it is taken. Statistics count
+up by one per event, wrap at 2^32 and are cleared only by reset. The names
+below are those of the register header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - meaning
+   * - 0x000
+     - CTRL
+     - W
+     - 0
+     - bit 0 KAT_RUN, write 1 to rerun the self-test (reads 0)
+   * - 0x004
+     - STATUS
+     - R
+     - 
+     - bit 0 SELFTEST_BUSY, bit 1 SELFTEST_FAIL (``kat_fail``), bit 2 IDLE
+       (no command held, no seed outstanding, no response beat waiting)
+   * - 0x008
+     - RESEED_INTERVAL_LO
+     - RW
+     - 0x00010000
+     - reseed interval bits 31:0, in generate requests
+   * - 0x00C
+     - RESEED_INTERVAL_HI
+     - RW
+     - 0
+     - reseed interval bits 47:32 in bits 15:0
+   * - 0x010
+     - SEED_TIMEOUT
+     - RW
+     - 4096
+     - seed timeout in cycles, bits 15:0
+   * - 0x040
+     - CMDS
+     - R
+     - 0
+     - commands taken
+   * - 0x044
+     - RSP_OK
+     - R
+     - 0
+     - responses delivered with status OK (counted at the last beat)
+   * - 0x048
+     - RSP_BUSY
+     - R
+     - 0
+     - responses delivered with status BUSY
+   * - 0x04C
+     - RSP_NOT_INST
+     - R
+     - 0
+     - responses delivered with status NOT_INSTANTIATED
+   * - 0x050
+     - RSP_NO_ENTROPY
+     - R
+     - 0
+     - responses delivered with status NO_ENTROPY
+   * - 0x054
+     - RSP_ABORTED
+     - R
+     - 0
+     - responses delivered with status ABORTED
+   * - 0x058
+     - RSP_FAILED
+     - R
+     - 0
+     - responses delivered with status FAILED
+   * - 0x05C
+     - RSP_BAD
+     - R
+     - 0
+     - responses delivered with status BAD_COMMAND
+   * - 0x060
+     - BLOCKS
+     - R
+     - 0
+     - data beats delivered (status OK, data)
+   * - 0x064
+     - SEEDS_USED
+     - R
+     - 0
+     - seeds taken by an Update
+   * - 0x068
+     - SEED_FAILS
+     - R
+     - 0
+     - seed requests ended by a status other than OK or by the timeout
+   * - 0x06C
+     - SEED_LATE
+     - R
+     - 0
+     - seed response beats dropped
+   * - 0x070
+     - ECC_SINGLE
+     - R
+     - 0
+     - state reads with a corrected single error
+   * - 0x074
+     - ECC_DOUBLE
+     - R
+     - 0
+     - state reads with a double error
+   * - 0x078
+     - DROPPED_BEATS
+     - R
+     - 0
+     - command beats dropped without a command open
+   * - 0x07C
+     - FLRS
+     - R
+     - 0
+     - FLRs finished (``flr_done`` rising)
+   * - 0x100 + 4i
+     - INST_STATUS(i)
+     - R
+     - 0
+     - instance i (0 to 32): bits 1:0 state (0 uninstantiated, 1 ready,
+       2 failed), bits 3:2 commands held (0 to 2)
+
+Statistics of the self-test (instance 33) are not counted, except SEEDS_USED,
+ECC_SINGLE and ECC_DOUBLE. A reseed interval of zero makes every generate
+reseed. A seed timeout of zero ends a request in the cycle after it is sent.
+
+Targets
+=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+   * - output, every instance issuing 256-block generates, no prediction
+       resistance or additional input, 200,000 cycles
+     - at least 121.6 bits per cycle
+   * - output, one instance alone with its next command always queued
+     - at least 112 bits per cycle
+   * - engine idle, no reseed due: last command beat to first response beat
+     - at most 64 cycles
+   * - every instance busy: command starts of others before a waiting command
+       starts
+     - at most 33
+   * - ``flr_req`` to ``flr_done``, ``rsp_ready`` high
+     - at most 64 cycles
+
+Unit interfaces
+===============
+
+The engine is seven units. Signals between units are named
+``<source>_<destination>_<name>``. Every unit takes ``clk`` and the
+synchronized reset ``rst_n``.
+
+.. code-block:: none
+
+    cmd -> cm_dcmd -> cm_dseq -> cm_daes (15 stages) -> cm_dseq -> cm_drsp -> rsp
+             ^ |         |  ^                             |
+    reg -----+ |         v  |                             +-> state writes
+               |      cm_dstate                           +-> cm_dkat (raw blocks)
+               +-- strings      cm_dseed <-> seed port
+    cm_dkat -> cm_dcmd (test commands), cm_dseed (test seeds), cm_drsp (test responses)
+
+Internally there are 34 instances: 0 to 32 from the port and 34th, number
+33, for the self-test. Only ``cm_dkat`` issues commands for instance 33.
+
+Command intake (cm_dcmd)
+------------------------
+
+Parses command beats, writes strings to the string store (one
+``cm_ram_sp`` of 256 x 128, row ``3 * slot + beat``, slot ``2 * instance +
+which``), holds two command descriptors per instance, queues refusals (four
+entries) and holds the register port and statistics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``dcmd_dseq_pend``
+     - out
+     - 34
+     - instance holds a command that has not started
+   * - ``dseq_dcmd_start_valid``, ``_instance``
+     - in
+     - 1, 6
+     - start the waiting head command of the instance
+   * - ``dcmd_dseq_desc_valid``
+     - out
+     - 1
+     - one cycle after a start, with the descriptor below
+   * - ``dcmd_dseq_desc_op``, ``_tag``, ``_count``, ``_pr``, ``_str``, ``_slot``
+     - out
+     - 3, 8, 9, 1, 1, 7
+     - the started command; count 256 is 9'h100
+   * - ``dseq_dcmd_done_valid``, ``_instance``
+     - in
+     - 1, 6
+     - the running command of the instance has ended, free its slot and string
+   * - ``dseq_dcmd_str_valid``, ``_slot``, ``_beat``
+     - in
+     - 1, 7, 2
+     - read one string beat; always taken
+   * - ``dcmd_dseq_str_data``
+     - out
+     - 128
+     - the beat, valid exactly one cycle after the read
+   * - ``dcmd_drsp_valid``, ``drsp_dcmd_ready``
+     - out, in
+     - 1
+     - refusal queue head
+   * - ``dcmd_drsp_instance``, ``_tag``, ``_status``
+     - out
+     - 6, 8, 3
+     - the refusal
+   * - ``dcmd_interval``, ``dcmd_seed_timeout``
+     - out
+     - 48, 16
+     - register values
+   * - ``dcmd_kat_run``
+     - out
+     - 1
+     - pulse, a write of CTRL.KAT_RUN
+   * - ``dcmd_idle``
+     - out
+     - 1
+     - no command held and no refusal queued
+   * - ``dcmd_flr_done``
+     - out
+     - 33
+     - f holds no command while ``flr_req[f]`` is high
+   * - ``dkat_dcmd_valid``, ``dcmd_dkat_ready``, ``dkat_dcmd_data``, ``_sop``, ``_eop``
+     - in/out
+     - 1, 1, 128, 1, 1
+     - test command beats, taken instead of the port while ``dkat_busy``
+
+The register block takes event pulses: ``drsp_stat_valid`` with
+``drsp_stat_status`` and ``drsp_stat_block``, ``dseed_stat_used``,
+``dseed_stat_fail``, ``dseed_stat_late``, ``dstate_stat_single``,
+``dstate_stat_double``, and ``flr_done`` rises from the top. It reads
+``dseq_inst_state`` (34 x 2 bits), ``dkat_busy``, ``dkat_fail`` and the idle
+inputs.
+
+Sequencer (cm_dseq)
+-------------------
+
+Starts commands round robin, keeps each instance's phase, reseed counter and
+state (uninstantiated, ready, failed), loads passes, and issues blocks to the
+AES pipeline from two lanes: lane U for update-only passes and raw self-test
+blocks, lane O for generate passes and one-beat responses (the output
+sequences). Lane U has priority. Lane O issues an output block only with a
+FIFO credit (32 at reset, one back per ``drsp_dseq_free``). It collects the
+pipeline output: output items go to ``cm_drsp``, update blocks are XORed with
+their data and written to the state store, raw blocks go to ``cm_dkat``.
+Blocks of an instance whose FLR started after they were issued are dropped at
+the output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``dseq_dstate_rd_valid``, ``dstate_dseq_rd_ready``
+     - out, in
+     - 1
+     - state read request
+   * - ``dseq_dstate_rd_row``
+     - out
+     - 6
+     - row 0 to 33
+   * - ``dstate_dseq_rd_valid``
+     - in
+     - 1
+     - read data, exactly two cycles after the request is taken
+   * - ``dstate_dseq_rd_key``, ``_v``, ``_double``
+     - in
+     - 256, 128, 1
+     - corrected key and V, double error found
+   * - ``dseq_dstate_wr_valid``, ``_row``, ``_key``, ``_v``
+     - out
+     - 1, 6, 256, 128
+     - state write, always taken; a read in the same cycle waits
+   * - ``dseq_daes_valid``, ``_key``, ``_block``, ``_meta``
+     - out
+     - 1, 256, 128, ``CM_DRBG_META_W``
+     - one block into the pipeline
+   * - ``daes_dseq_valid``, ``_block``, ``_meta``
+     - in
+     - 1, 128, ``CM_DRBG_META_W``
+     - the encrypted block, ``CM_DRBG_AES_LAT`` cycles later, meta unchanged
+   * - ``dseq_dseed_req_valid``, ``_instance``
+     - out
+     - 1, 6
+     - the instance wants a seed; always taken
+   * - ``dseed_dseq_done_valid``, ``_instance``, ``_ok``, ``_buf``
+     - in
+     - 1, 6, 1, 2
+     - the instance's seed is in buffer ``buf`` (ok), or failed
+   * - ``dseq_dseed_sel``
+     - out
+     - 2
+     - buffer shown on ``dseed_dseq_seed``
+   * - ``dseed_dseq_seed``
+     - in
+     - 384
+     - seed of the selected buffer
+   * - ``dseq_dseed_rel_valid``, ``_buf``
+     - out
+     - 1, 2
+     - the seed was taken by its Update, clear the buffer
+   * - ``dseq_drsp_valid``, ``_data``, ``_instance``, ``_tag``, ``_last``, ``_status``
+     - out
+     - 1, 128, 6, 8, 1, 3
+     - one FIFO entry, always taken (a credit was held)
+   * - ``drsp_dseq_free``
+     - in
+     - 1
+     - one FIFO entry left, delivered or discarded
+   * - ``dkat_dseq_valid``, ``dseq_dkat_ready``, ``dkat_dseq_key``, ``_block``
+     - in/out
+     - 1, 1, 256, 128
+     - raw self-test block
+   * - ``dseq_dkat_valid``, ``_block``
+     - out
+     - 1, 128
+     - encrypted raw block
+   * - ``dseq_inst_state``
+     - out
+     - 68
+     - state of each instance, 2 bits
+   * - ``dseq_idle``
+     - out
+     - 1
+     - no command running and no block in the pipeline
+   * - ``dseq_flr_done``
+     - out
+     - 33
+     - f's running command ended, f's blocks out of the pipeline, f's state
+       zeroed
+   * - ``dseq_err_valid``, ``_instance``
+     - out
+     - 1, 6
+     - double error found on a state read
+
+AES pipeline (cm_daes)
+----------------------
+
+AES-256 encryption of one block per cycle, one round per stage. The input
+register does the first AddRoundKey, and stages 1 to 14 do rounds 1 to 14,
+each with its round key expanded beside it from the key carried along, so
+every block can use its own key. The output is registered, and
+``CM_DRBG_AES_LAT`` is 15. The meta word is carried unchanged. The pipeline
+never stalls.
+
+State store (cm_dstate)
+-----------------------
+
+34 rows of key and V, each as six 64-bit words under a (72,64) SECDED code,
+in two ``cm_ram_sp`` of 64 x 256 (one fakeram7_64x256 macro each). At reset
+it writes every row to zero with valid check bits (``dstate_init_done``
+rises after). A write wins over a read in the same cycle.
+
+Seed fetch (cm_dseed)
+---------------------
+
+Keeps a want bit per instance, sends requests round robin while a buffer is
+free (reserving it), keeps each instance's generation bit and timeout, checks
+answers, fills the buffer, and reports each request's end to the sequencer.
+Requests of instance 33 go to ``cm_dkat`` instead of the port
+(``dseed_dkat_req_valid``, ``_gen``), and its answers come back on
+``dkat_dseed_valid``, ``_data``, ``_last``, ``_status``, ``_gen``.
+``dseed_flr_done[f]``: f's request cancelled and its buffer cleared.
+
+Response (cm_drsp)
+------------------
+
+A FIFO of 32 entries of {data, instance, tag, last, status}, the refusal
+queue of ``cm_dcmd``, and the response port. A refusal goes out only between
+responses. On an FLR of f it marks f's entries as discarded, drops them when
+they reach the head, and ends a response of f already started with the
+ABORTED beat. Entries of instance 33 go to ``cm_dkat`` (``drsp_dkat_valid``,
+``_data``, ``_last``, ``_status``) and never reach the port.
+``drsp_flr_done[f]``: no entry of f can reach the port and the ABORTED beat,
+if owed, was taken.
+
+Self-test (cm_dkat)
+-------------------
+
+Runs the sequence of section "Reset and self-test" after ``dstate_init_done``
+and on ``dcmd_kat_run``, drives ``dkat_busy`` while it runs, and compares
+every result with the constants of ``cm_drbg_kat.vh``. It gives
+``dkat_fail`` and the error event of cause 1.
