@@ -22,6 +22,24 @@ module cm_ram_sp #(
           .wd_in  (wdata),
           .rd_out (rdata)
       );
+    end else if (DEPTH == 64 && WIDTH == 256) begin : g_macro_64x256
+      fakeram7_64x256 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 256 && WIDTH == 128) begin : g_macro_256x128
+      fakeram_256x128 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
     end else begin : g_flops
       reg [WIDTH-1:0] mem_q[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
