@@ -800,6 +800,46 @@ in two ``cm_ram_sp`` of 64 x 256 (one fakeram7_64x256 macro each). At reset
 it writes every row to zero with valid check bits (``dstate_init_done``
 rises after). A write wins over a read in the same cycle.
 
+Row r sits at address r of both RAMs. Words 0 and 1 hold V and words 2 to 5
+the key, low bits first. Word w is placed in RAM w / 3 at bit 72 * (w % 3),
+with the data in its low 64 bits, the seven Hamming check bits above them
+and the overall parity bit on top. The top 40 bits of each RAM row are
+written zero and never read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``dstate_init_done``
+     - out
+     - 1
+     - all 64 rows zeroed, stays high until reset
+   * - ``dstate_stat_single``
+     - out
+     - 1
+     - pulse with the read data, a single error was corrected and no word
+       had a double error
+   * - ``dstate_stat_double``
+     - out
+     - 1
+     - pulse with the read data, some word had a double error
+
+The zeroing takes 64 cycles, and ``dstate_dseq_rd_ready`` stays low until it
+ends. A sequencer write during the zeroing is still taken and holds the
+zeroing back for that cycle. The read address goes to the RAMs in the cycle
+the read is taken, the decoders work on the macro output in the next cycle,
+and the result is registered, so the data is shown exactly two cycles after
+the read was taken. A read with a double error in any word shows a zero key
+and V together with ``dstate_dseq_rd_double``, and counts only as a double
+error even when other words had single errors.
+
+A testbench injects errors by flipping bits of the macro models at
+``<instance>.g_ram[r].u_ram.g_macro_64x256.u_macro.mem[row]``. Nothing in
+the design itself can corrupt a row.
+
 Seed fetch (cm_dseed)
 ---------------------
 
