@@ -41,6 +41,7 @@ module tb_dstate;
   int checks;
   int errors;
   int reads_done;
+  int reads_taken;
   int singles_seen;
   int doubles_seen;
   longint cycle;
@@ -112,6 +113,7 @@ module tb_dstate;
         r.state = model_state[dseq_dstate_rd_row];
         r.err = model_err[dseq_dstate_rd_row];
         reads_q.push_back(r);
+        reads_taken++;
       end
       if (dseq_dstate_wr_valid) begin
         model_state[dseq_dstate_wr_row] = {dseq_dstate_wr_key, dseq_dstate_wr_v};
@@ -136,31 +138,34 @@ module tb_dstate;
   endfunction
 
   // DRIVERS
+  // Inputs change only on the falling edge, so no simulator can order them
+  // against the monitor on the rising edge. Every task starts and ends there.
   task automatic read_row(int row);
-    dseq_dstate_rd_valid <= 1;
-    dseq_dstate_rd_row   <= row[5:0];
-    do @(posedge clk); while (!dstate_dseq_rd_ready);
-    dseq_dstate_rd_valid <= 0;
+    int taken = reads_taken;
+    dseq_dstate_rd_valid = 1;
+    dseq_dstate_rd_row   = row[5:0];
+    do @(negedge clk); while (reads_taken == taken);
+    dseq_dstate_rd_valid = 0;
   endtask
 
   task automatic write_row(int row, logic [255:0] key, logic [127:0] v);
-    dseq_dstate_wr_valid <= 1;
-    dseq_dstate_wr_row   <= row[5:0];
-    dseq_dstate_wr_key   <= key;
-    dseq_dstate_wr_v     <= v;
-    @(posedge clk);
-    dseq_dstate_wr_valid <= 0;
+    dseq_dstate_wr_valid = 1;
+    dseq_dstate_wr_row   = row[5:0];
+    dseq_dstate_wr_key   = key;
+    dseq_dstate_wr_v     = v;
+    @(negedge clk);
+    dseq_dstate_wr_valid = 0;
   endtask
 
   task automatic drain();
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     if (reads_q.size() != 0) fail("reads left without data");
   endtask
 
   task automatic reset_dut();
     rst_n = 0;
-    repeat (3) @(posedge clk);
-    rst_n <= 1;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
     for (int r = 0; r < NINST; r++) begin
       model_state[r] = '0;
       model_err[r]   = 0;
@@ -172,18 +177,16 @@ module tb_dstate;
   // agrees with, and no read is taken before the zeroing ends.
   task automatic test_init();
     int waited = 0;
-    dseq_dstate_rd_valid <= 1;
-    dseq_dstate_rd_row   <= 6'd5;
-    @(posedge clk);
-    while (!dstate_init_done) begin
-      if (dstate_dseq_rd_ready) fail("read ready before dstate_init_done");
+    dseq_dstate_rd_valid = 1;
+    dseq_dstate_rd_row   = 6'd5;
+    while (reads_taken == 0) begin
+      if (dstate_dseq_rd_ready && !dstate_init_done) fail("read ready before dstate_init_done");
       waited++;
-      @(posedge clk);
+      @(negedge clk);
     end
     checks++;
-    if (waited < 64 || waited > 70) fail($sformatf("zeroing took %0d cycles", waited));
-    dseq_dstate_rd_valid <= 0;
-    @(posedge clk);
+    if (waited < 64 || waited > 70) fail($sformatf("first read taken after %0d cycles", waited));
+    dseq_dstate_rd_valid = 0;
     for (int r = 0; r < NINST; r++) read_row(r);
     drain();
     for (int r = 0; r < 64; r++) begin
@@ -197,21 +200,21 @@ module tb_dstate;
   // Random reads and writes, back to back, against the model
   task automatic test_random();
     wait (dstate_init_done);
-    @(posedge clk);
+    @(negedge clk);
     fork
       begin
         repeat (3000) begin
           if ($urandom_range(99, 0) < 35) begin
             write_row($urandom_range(NINST - 1, 0), random_bits256(), random_bits256());
           end else begin
-            @(posedge clk);
+            @(negedge clk);
           end
         end
       end
       begin
         repeat (2500) begin
           if ($urandom_range(99, 0) < 70) read_row($urandom_range(NINST - 1, 0));
-          else @(posedge clk);
+          else @(negedge clk);
         end
       end
     join
@@ -232,9 +235,8 @@ module tb_dstate;
   task automatic test_ecc();
     int row;
     wait (dstate_init_done);
-    @(posedge clk);
+    @(negedge clk);
     for (int r = 0; r < NINST; r++) write_row(r, random_bits256(), random_bits256());
-    @(posedge clk);
     for (int trial = 0; trial < 400; trial++) begin
       int kind = trial % 4;
       int word = $urandom_range(NWORDS - 1, 0);
@@ -265,10 +267,8 @@ module tb_dstate;
       endcase
       read_row(row);
       drain();
-      // A fresh write repairs the row for the next trial. Bits are flipped a
-      // cycle after it, once the macro has stored it.
+      // A fresh write repairs the row for the next trial
       write_row(row, random_bits256(), random_bits256());
-      @(posedge clk);
     end
     drain();
     checks++;
@@ -287,7 +287,7 @@ module tb_dstate;
       "ecc": test_ecc();
       default: fail({"unknown test ", test_name});
     endcase
-    repeat (10) @(posedge clk);
+    repeat (10) @(negedge clk);
     if (checks == 0) fail("no checks made");
     $display("tb_dstate %s: %0d checks, %0d reads, %0d errors", test_name, checks, reads_done,
              errors);
