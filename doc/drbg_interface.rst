@@ -851,6 +851,77 @@ Requests of instance 33 go to ``cm_dkat`` instead of the port
 ``dkat_dseed_valid``, ``_data``, ``_last``, ``_status``, ``_gen``.
 ``dseed_flr_done[f]``: f's request cancelled and its buffer cleared.
 
+Each buffer holds one request from the time it is picked until its seed is
+released or its failure is reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer state
+     - meaning
+   * - free
+     - zero, can be picked
+   * - wait
+     - picked for a request that sits in the output register
+   * - open
+     - request sent, its timer runs and its beats are written
+   * - ended
+     - seed complete or request failed, end not yet reported
+   * - full
+     - seed reported, held until the sequencer releases it
+   * - orphan
+     - seed cleared by an FLR, waiting for a late release or the end of the
+       FLR
+
+A request is picked round robin among the instances whose want bit is set
+and that have no request outstanding, when a buffer is free and the output
+register is empty or being taken. The picked instance's want bit is cleared
+and its generation bit flips. A request for instance 33 is given to the
+self-test on ``dseed_dkat_req_valid`` for one cycle and counts as sent in that
+cycle.
+
+Answer beats are registered before they are judged. A beat is taken into a
+buffer when the buffer is open, its instance and generation bit match, and
+the instance is not in FLR. Port beats never match instance 33, and self-test
+beats are taken only while ``dkat_busy`` is high. Every port beat that is not
+taken pulses ``dseed_stat_late``. Self-test beats are never counted. The
+first beat goes to bits 383:256 of the seed and the third to bits 127:0.
+
+The timer is loaded with ``dcmd_seed_timeout`` when the request is taken and
+counts down once per cycle. A last beat judged in the cycle the timer reads
+zero still completes the seed, and otherwise the request fails in that cycle.
+A last beat taken on the port within SEED_TIMEOUT cycles of the request is
+therefore always in time.
+
+A request fails on a beat with a status other than OK, on the timeout, and on
+an answer of the wrong shape. The wrong shape is a last beat as first or
+second beat, or a third beat without ``seed_rsp_last``. In each case the
+buffer is zeroed at once, later beats of the answer are late, the end is
+reported with ``dseed_dseq_done_ok`` low, and ``dseed_stat_fail`` pulses with
+the report (never for instance 33). A failed buffer is free again in the
+cycle its end is reported.
+
+Ends are reported one per cycle, lowest buffer first, on registered outputs.
+A completed seed is reported with its buffer and stays there until
+``dseq_dseed_rel_valid`` names the buffer, which zeroes it, frees it and
+pulses ``dseed_stat_used``. A release of a buffer that holds no seed is
+ignored.
+
+An FLR of f clears f's want bit, frees and zeroes the buffer of f's request
+whatever its state, and reports no end for it. The generation bit is kept, so
+a late answer to the cancelled request cannot match f's next one. A request
+already in the output register is still sent, because valid must stay up,
+and its answer is late. A seed of f that was reported but not released is
+zeroed and its buffer becomes an orphan, which is freed by a release or when
+``flr_req[f]`` falls. The sequencer can therefore release it in the FLR cycle
+or later, but no later than raising ``dseq_flr_done[f]``.
+``dseed_flr_done[f]`` is high while ``flr_req[f]`` is high and f has no want
+bit and no buffer other than an orphan.
+
+``dseed_idle`` is high when no want bit is set, no request is in the output
+register and every buffer is free. ``seed_rsp_ready`` is high from the cycle
+after reset except while ``dkat_busy`` is high.
+
 Response (cm_drsp)
 ------------------
 
