@@ -823,6 +823,33 @@ ABORTED beat. Entries of instance 33 go to ``cm_dkat`` (``drsp_dkat_valid``,
 ``drsp_flr_done[f]``: no entry of f can reach the port and the ABORTED beat,
 if owed, was taken.
 
+The sequencer pushes the entries of one response back to back, with no entry
+of another response between them, and never pushes status ABORTED. An entry
+pushed while ``flr_req`` of its instance is high is discarded at once. The
+head leaves the FIFO in every cycle in which it is discarded, belongs to
+instance 33, or moves into the output stage, and ``drsp_dseq_free`` pulses in
+the cycle after it leaves. Entries of instance 33 leave at one per cycle and
+``drsp_dkat_valid`` follows one cycle later, with no backpressure.
+
+The output stage holds two beats, so the ``rsp_*`` outputs come from flops
+and the head moves on in every cycle in which ``rsp_ready`` is high. A beat
+in the output stage is never withdrawn. A beat of f that reached the stage
+before the FLR is still delivered, and ``drsp_flr_done[f]`` waits until it is
+taken. A response has started once its first beat is in the output stage, and
+its ABORTED beat follows that beat there.
+
+At a response boundary, with both a refusal and a FIFO response ready, the
+two sides take turns. A refusal therefore waits for at most one response.
+
+``drsp_stat_valid`` and ``drsp_stat_status`` pulse one cycle after a last
+beat is taken at the port, refusals and ABORTED beats included.
+``drsp_stat_block`` pulses one cycle after a taken beat with status OK that
+is either not the last of its response or carries data other than zero. A
+single-block generate whose block is zero is therefore not counted in
+BLOCKS, which happens with a chance of 2^-128. Self-test entries give no
+statistics. ``drsp_idle`` is high when the FIFO and the output stage are
+empty, no response is partly sent and no refusal is offered.
+
 Self-test (cm_dkat)
 -------------------
 

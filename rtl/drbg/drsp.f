@@ -1,1 +1,2 @@
+cm_drsp_fifo.v
 cm_drsp.v
