@@ -340,7 +340,8 @@ Ordering
   third is refused BUSY, so a busy instance never holds up the command port
   for the others. ``cmd_ready`` falls only during reset and self-test, while
   a string beat is written behind a sequencer read of the string store, or
-  when the refusal queue (four entries) is full.
+  when the refusal queue (four entries) is full. A command still being
+  checked counts as a refusal for this purpose.
 
 Seeds
 =====
@@ -604,9 +605,9 @@ Command intake (cm_dcmd)
 ------------------------
 
 Parses command beats, writes strings to the string store (one
-``cm_ram_sp`` of 256 x 128, row ``3 * slot + beat``, slot ``2 * instance +
-which``), holds two command descriptors per instance, queues refusals (four
-entries) and holds the register port and statistics.
+``cm_ram_sp`` of 256 x 128, row ``3 * slot + beat``), holds two command
+descriptors per instance, queues refusals (four entries) and holds the
+register port and statistics.
 
 .. list-table::
    :header-rows: 1
@@ -618,7 +619,8 @@ entries) and holds the register port and statistics.
    * - ``dcmd_dseq_pend``
      - out
      - 34
-     - instance holds a command that has not started
+     - instance holds a command that has not started, and none of its
+       commands is running
    * - ``dseq_dcmd_start_valid``, ``_instance``
      - in
      - 1, 6
@@ -662,7 +664,7 @@ entries) and holds the register port and statistics.
    * - ``dcmd_idle``
      - out
      - 1
-     - no command held and no refusal queued
+     - no command held or being checked, and no refusal queued
    * - ``dcmd_flr_done``
      - out
      - 33
@@ -678,6 +680,58 @@ The register block takes event pulses: ``drsp_stat_valid`` with
 ``dstate_stat_double``, and ``flr_done`` rises from the top. It reads
 ``dseq_inst_state`` (34 x 2 bits), ``dkat_busy``, ``dkat_fail`` and the idle
 inputs.
+
+We keep one parser for the command port and one for the test commands, so a
+command left open on the port when a self-test starts carries on after it.
+A parser writes the string beats of a command as they arrive, and a command
+is checked in the cycle after its last beat is taken. Outcomes, including
+BUSY, are judged at that check. A descriptor is written when the command is
+taken, a start reads it one cycle later, and a done frees the running
+position of the instance, so the waiting command becomes the head. A done
+for an instance that holds no command is ignored. While ``flr_req[f]`` is
+high, f holds no command.
+
+String slots
+^^^^^^^^^^^^
+
+The string store has 70 slots of three rows. At reset, instance i owns slots
+2i and 2i + 1, the command port owns slot 68 and the test source owns slot
+69. A source writes the string of its open command into its own slot, because
+at the first beat the instance may still hold two commands whose strings the
+sequencer can read. When a command is taken, the source's slot becomes the
+command's slot, and the slot of the position it fills becomes the source's
+new slot. Slots therefore move between instances, and the sequencer must
+read a string with the slot of its descriptor (``dcmd_dseq_desc_slot``). A
+slot given to a source is free, because its command has ended and the
+sequencer has read its string for the last time. After an FLR of f, the
+slots of f go to a source only when a later command of f is taken, which is
+after the sequencer has ended f's running command.
+
+A sequencer read in the same cycle as a string beat wins, and the beat is
+held back with ``cmd_ready`` (or ``dcmd_dkat_ready``) low. A row written by a
+command's last beat is readable before the command can start.
+
+Test commands
+^^^^^^^^^^^^^
+
+Test commands are taken for instance 33 whatever their instance field. Only
+the format check of section "Command checks" applies to them, because the
+self-test must run while an old failure stands. Instead of a BUSY refusal,
+``dcmd_dkat_ready`` stays low at the first beat of a test command while
+instance 33 holds two commands, counting one still being checked. A test
+command that fails the format check is dropped without a response.
+
+``cmd_ready`` stays low from reset until the first self-test has ended
+(``dkat_busy`` has risen and fallen).
+
+Registers
+^^^^^^^^^
+
+``reg_ready`` is tied high, so a request made while the unit is still in
+reset is lost. Event pulses are registered before they are counted, so a
+read taken in the second cycle after a pulse is the first to show it (the
+third cycle for FLRS). FLRS adds the number of ``flr_done`` bits that rose in
+one cycle.
 
 Sequencer (cm_dseq)
 -------------------
