@@ -405,8 +405,7 @@ all rows, and then the self-test runs through the real datapath:
 Every response must be OK and every output block must equal its stored
 constant. ``cmd_ready`` and ``seed_rsp_ready`` stay low from reset until the
 self-test ends, and ``cmd_ready`` rises within 2,000 cycles of the release of
-``rst_n``. The register port answers from the second cycle after the release
-of ``rst_n``.
+``rst_n``. ``reg_ready`` rises within four cycles of the release of ``rst_n``.
 
 When the self-test fails, ``kat_fail`` rises and stays high, an error event
 with cause 1 and instance 33 is given, and every command that is not a
