@@ -31,8 +31,9 @@ proc port_budget {ports input_share output_share} {
 
 # CONTROLLER BUDGET
 # The ports of cm_top meet the controller, which takes 30 % of the period on
-# each side.
-if {$design eq "cm_top"} {
+# each side. The CTR_DRBG engine's ports get the same budget.
+set top_level [expr {$design eq "cm_top" || $design eq "cm_drbg"}]
+if {$top_level} {
   set data_inputs [all_inputs -no_clocks]
   set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $data_inputs
   set_input_delay -min [expr {0.05 * $clk_period}] -clock clk $data_inputs
@@ -55,7 +56,7 @@ if {$design eq "cm_top"} {
 # flops about 55 ps after the clock pin at the fast corner, so a registered
 # output holds for about 100 ps.
 # The layout constraints carry the same budgets, so change both together.
-if {$design ne "cm_top"} {
+if {!$top_level} {
   # Synthesis and placement time with ideal clocks, so they are given the
   # tree's delay at the slow corner (117 ps in cm_ctl, 219 ps in cm_atc).
   # Once the tree is built, its own delay counts.
