@@ -20,3 +20,10 @@ synth-unit:
 synth:
 	$(MAKE) synth-unit UNIT=cm_top SYNTH_AIM=0.95
 	python3 $(ROOT)/tools/unit_slack.py $(BUILD)/synth_cm_top/endpoints_all.txt | tee $(BUILD)/synth_cm_top/unit_slack.txt
+
+# The CTR_DRBG engine at full size, a top level of its own
+.PHONY: synth-drbg
+
+synth-drbg:
+	$(MAKE) synth-unit UNIT=cm_drbg SYNTH_AIM=0.95
+	python3 $(ROOT)/tools/unit_slack.py $(BUILD)/synth_cm_drbg/endpoints_all.txt | tee $(BUILD)/synth_cm_drbg/unit_slack.txt

@@ -10,7 +10,9 @@ set libs [list \
   $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  $lib_dir/fakeram7_2048x39.lib]
+  $lib_dir/fakeram7_2048x39.lib \
+  $lib_dir/fakeram7_64x256.lib \
+  $lib_dir/fakeram_256x128.lib]
 
 # Dont-use list of the platform configuration
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
