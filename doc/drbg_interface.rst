@@ -791,6 +791,21 @@ every block can use its own key. The output is registered, and
 ``CM_DRBG_AES_LAT`` is 15. The meta word is carried unchanged. The pipeline
 never stalls.
 
+The block and the key follow the byte order of FIPS 197, with byte 0 of the
+state in bits 127:120 and byte 0 of the key in bits 255:248. Round key 0 is
+``key[255:128]`` and round key 1 is ``key[127:0]``.
+
+Every stage register holds the block and a 256-bit window of the expanded
+key. The window of stage r holds round keys r - 1 and r, and the key step
+beside round r + 1 computes round key r + 1 from it. The register of round
+14 is the output register, so the input register and the 14 round stages
+give the 15 cycles. Only the valid bits are reset.
+
+The S-box is a constant table of 256 entries, generated with the self-test
+constants. The last round has no MixColumns. The round path is one S-box,
+MixColumns and AddRoundKey, and the key step runs beside it with one S-box
+and up to four XORs.
+
 State store (cm_dstate)
 -----------------------
 
