@@ -105,3 +105,32 @@ localparam CM_DRBG_S_ECC_SINGLE = 12;
 localparam CM_DRBG_S_ECC_DOUBLE = 13;
 localparam CM_DRBG_S_DROPPED = 14;
 localparam CM_DRBG_S_FLRS = 15;
+
+// SEQUENCER PHASES
+localparam CM_DSEQ_PHASE_W = `CM_DSEQ_PHASE_W;
+localparam CM_DSEQ_PH_IDLE = 3'd0;
+localparam CM_DSEQ_PH_DECODE = 3'd1;  // started, descriptor on its way
+localparam CM_DSEQ_PH_SEED = 3'd2;
+localparam CM_DSEQ_PH_WAIT = 3'd3;  // a pass or status item waits for the loader
+localparam CM_DSEQ_PH_LOAD = 3'd4;
+localparam CM_DSEQ_PH_RUN = 3'd5;  // in a lane or in the pipeline
+
+// SEQUENCER PASS KINDS
+// Bit 2 set means lane O.
+localparam CM_DSEQ_KIND_W = `CM_DSEQ_KIND_W;
+localparam CM_DSEQ_PK_INST = 3'd0;
+localparam CM_DSEQ_PK_RESEED = 3'd1;
+localparam CM_DSEQ_PK_GRESEED = 3'd2;  // reseed ahead of a generate
+localparam CM_DSEQ_PK_PRE = 3'd3;  // Update(A) ahead of a generate
+localparam CM_DSEQ_PK_GEN = 3'd4;
+localparam CM_DSEQ_PK_STATUS = 3'd5;
+
+// PIPELINE ITEMS
+localparam CM_DSEQ_ITEM_W = `CM_DSEQ_ITEM_W;
+localparam CM_DSEQ_IT_OUT = 2'd0;
+localparam CM_DSEQ_IT_UPD = 2'd1;
+localparam CM_DSEQ_IT_STATUS = 2'd2;
+localparam CM_DSEQ_IT_RAW = 2'd3;
+localparam CM_DSEQ_EPOCH_W = `CM_DSEQ_EPOCH_W;
+localparam CM_DSEQ_INFLIGHT_W = 5;
+localparam CM_DSEQ_CREDIT_W = `CM_DSEQ_CREDIT_W;
