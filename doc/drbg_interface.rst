@@ -340,7 +340,8 @@ Ordering
   third is refused BUSY, so a busy instance never holds up the command port
   for the others. ``cmd_ready`` falls only during reset and self-test, while
   a string beat is written behind a sequencer read of the string store, or
-  when the refusal queue (four entries) is full.
+  when the refusal queue (four entries) is full. A command still being
+  checked counts as a refusal for this purpose.
 
 Seeds
 =====
@@ -405,8 +406,7 @@ all rows, and then the self-test runs through the real datapath:
 Every response must be OK and every output block must equal its stored
 constant. ``cmd_ready`` and ``seed_rsp_ready`` stay low from reset until the
 self-test ends, and ``cmd_ready`` rises within 2,000 cycles of the release of
-``rst_n``. The register port answers from the second cycle after the release
-of ``rst_n``.
+``rst_n``. ``reg_ready`` rises within four cycles of the release of ``rst_n``.
 
 When the self-test fails, ``kat_fail`` rises and stays high, an error event
 with cause 1 and instance 33 is given, and every command that is not a
@@ -604,9 +604,9 @@ Command intake (cm_dcmd)
 ------------------------
 
 Parses command beats, writes strings to the string store (one
-``cm_ram_sp`` of 256 x 128, row ``3 * slot + beat``, slot ``2 * instance +
-which``), holds two command descriptors per instance, queues refusals (four
-entries) and holds the register port and statistics.
+``cm_ram_sp`` of 256 x 128, row ``3 * slot + beat``), holds two command
+descriptors per instance, queues refusals (four entries) and holds the
+register port and statistics.
 
 .. list-table::
    :header-rows: 1
@@ -618,7 +618,8 @@ entries) and holds the register port and statistics.
    * - ``dcmd_dseq_pend``
      - out
      - 34
-     - instance holds a command that has not started
+     - instance holds a command that has not started, and none of its
+       commands is running
    * - ``dseq_dcmd_start_valid``, ``_instance``
      - in
      - 1, 6
@@ -662,7 +663,7 @@ entries) and holds the register port and statistics.
    * - ``dcmd_idle``
      - out
      - 1
-     - no command held and no refusal queued
+     - no command held or being checked, and no refusal queued
    * - ``dcmd_flr_done``
      - out
      - 33
@@ -678,6 +679,58 @@ The register block takes event pulses: ``drsp_stat_valid`` with
 ``dstate_stat_double``, and ``flr_done`` rises from the top. It reads
 ``dseq_inst_state`` (34 x 2 bits), ``dkat_busy``, ``dkat_fail`` and the idle
 inputs.
+
+We keep one parser for the command port and one for the test commands, so a
+command left open on the port when a self-test starts carries on after it.
+A parser writes the string beats of a command as they arrive, and a command
+is checked in the cycle after its last beat is taken. Outcomes, including
+BUSY, are judged at that check. A descriptor is written when the command is
+taken, a start reads it one cycle later, and a done frees the running
+position of the instance, so the waiting command becomes the head. A done
+for an instance that holds no command is ignored. While ``flr_req[f]`` is
+high, f holds no command.
+
+String slots
+^^^^^^^^^^^^
+
+The string store has 70 slots of three rows. At reset, instance i owns slots
+2i and 2i + 1, the command port owns slot 68 and the test source owns slot
+69. A source writes the string of its open command into its own slot, because
+at the first beat the instance may still hold two commands whose strings the
+sequencer can read. When a command is taken, the source's slot becomes the
+command's slot, and the slot of the position it fills becomes the source's
+new slot. Slots therefore move between instances, and the sequencer must
+read a string with the slot of its descriptor (``dcmd_dseq_desc_slot``). A
+slot given to a source is free, because its command has ended and the
+sequencer has read its string for the last time. After an FLR of f, the
+slots of f go to a source only when a later command of f is taken, which is
+after the sequencer has ended f's running command.
+
+A sequencer read in the same cycle as a string beat wins, and the beat is
+held back with ``cmd_ready`` (or ``dcmd_dkat_ready``) low. A row written by a
+command's last beat is readable before the command can start.
+
+Test commands
+^^^^^^^^^^^^^
+
+Test commands are taken for instance 33 whatever their instance field. Only
+the format check of section "Command checks" applies to them, because the
+self-test must run while an old failure stands. Instead of a BUSY refusal,
+``dcmd_dkat_ready`` stays low at the first beat of a test command while
+instance 33 holds two commands, counting one still being checked. A test
+command that fails the format check is dropped without a response.
+
+``cmd_ready`` stays low from reset until the first self-test has ended
+(``dkat_busy`` has risen and fallen).
+
+Registers
+^^^^^^^^^
+
+``reg_ready`` is tied high, so a request made while the unit is still in
+reset is lost. Event pulses are registered before they are counted, so a
+read taken in the second cycle after a pulse is the first to show it (the
+third cycle for FLRS). FLRS adds the number of ``flr_done`` bits that rose in
+one cycle.
 
 Sequencer (cm_dseq)
 -------------------
@@ -791,6 +844,21 @@ each with its round key expanded beside it from the key carried along, so
 every block can use its own key. The output is registered, and
 ``CM_DRBG_AES_LAT`` is 15. The meta word is carried unchanged. The pipeline
 never stalls.
+
+The block and the key follow the byte order of FIPS 197, with byte 0 of the
+state in bits 127:120 and byte 0 of the key in bits 255:248. Round key 0 is
+``key[255:128]`` and round key 1 is ``key[127:0]``.
+
+Every stage register holds the block and a 256-bit window of the expanded
+key. The window of stage r holds round keys r - 1 and r, and the key step
+beside round r + 1 computes round key r + 1 from it. The register of round
+14 is the output register, so the input register and the 14 round stages
+give the 15 cycles. Only the valid bits are reset.
+
+The S-box is a constant table of 256 entries, generated with the self-test
+constants. The last round has no MixColumns. The round path is one S-box,
+MixColumns and AddRoundKey, and the key step runs beside it with one S-box
+and up to four XORs.
 
 State store (cm_dstate)
 -----------------------
@@ -933,6 +1001,33 @@ ABORTED beat. Entries of instance 33 go to ``cm_dkat`` (``drsp_dkat_valid``,
 ``_data``, ``_last``, ``_status``) and never reach the port.
 ``drsp_flr_done[f]``: no entry of f can reach the port and the ABORTED beat,
 if owed, was taken.
+
+The sequencer pushes the entries of one response back to back, with no entry
+of another response between them, and never pushes status ABORTED. An entry
+pushed while ``flr_req`` of its instance is high is discarded at once. The
+head leaves the FIFO in every cycle in which it is discarded, belongs to
+instance 33, or moves into the output stage, and ``drsp_dseq_free`` pulses in
+the cycle after it leaves. Entries of instance 33 leave at one per cycle and
+``drsp_dkat_valid`` follows one cycle later, with no backpressure.
+
+The output stage holds two beats, so the ``rsp_*`` outputs come from flops
+and the head moves on in every cycle in which ``rsp_ready`` is high. A beat
+in the output stage is never withdrawn. A beat of f that reached the stage
+before the FLR is still delivered, and ``drsp_flr_done[f]`` waits until it is
+taken. A response has started once its first beat is in the output stage, and
+its ABORTED beat follows that beat there.
+
+At a response boundary, with both a refusal and a FIFO response ready, the
+two sides take turns. A refusal therefore waits for at most one response.
+
+``drsp_stat_valid`` and ``drsp_stat_status`` pulse one cycle after a last
+beat is taken at the port, refusals and ABORTED beats included.
+``drsp_stat_block`` pulses one cycle after a taken beat with status OK that
+is either not the last of its response or carries data other than zero. A
+single-block generate whose block is zero is therefore not counted in
+BLOCKS, which happens with a chance of 2^-128. Self-test entries give no
+statistics. ``drsp_idle`` is high when the FIFO and the output stage are
+empty, no response is partly sent and no refusal is offered.
 
 Self-test (cm_dkat)
 -------------------
