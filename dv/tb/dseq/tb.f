@@ -1,0 +1,3 @@
++incdir+../../../rtl/include
+../../checkers/cm_dseq_chk.sv
+tb_dseq.sv
