@@ -93,10 +93,9 @@ module cm_dseq (
   localparam BW = CM_DRBG_BLOCK_W;
 
   // META WORD
-  // {data 128, kind 3, status 3, tag 8, last 1, update index 2, item 2, lane 1, epoch 2, instance 6}
+  // {data 128, kind 3, status 3, tag 8, last 1, update index 2, item 2, lane 1, instance 6}
   localparam M_INST = 0;
-  localparam M_EPOCH = M_INST + CM_DRBG_INST_W;
-  localparam M_LANE = M_EPOCH + CM_DSEQ_EPOCH_W;
+  localparam M_LANE = M_INST + CM_DRBG_INST_W;
   localparam M_ITEM = M_LANE + 1;
   localparam M_INDEX = M_ITEM + CM_DSEQ_ITEM_W;
   localparam M_LAST = M_INDEX + 2;
@@ -129,7 +128,6 @@ module cm_dseq (
   wire [                 N-1:0] zero_pend;
   wire [                 N-1:0] phase_idle;
   wire [                 N-1:0] pipe_empty;
-  wire [ N*CM_DSEQ_EPOCH_W-1:0] epoch_flat;
   wire [  N*CM_DSEQ_KIND_W-1:0] kind_flat;
   wire [N*CM_DRBG_STATUS_W-1:0] status_flat;
   wire [   N*CM_DRBG_TAG_W-1:0] tag_flat;
@@ -148,7 +146,6 @@ module cm_dseq (
   wire                          take_u;
   wire                          sh_u_valid;
   wire [    CM_DRBG_INST_W-1:0] sh_u_instance;
-  wire [   CM_DSEQ_EPOCH_W-1:0] sh_u_epoch;
   wire [    CM_DSEQ_KIND_W-1:0] sh_u_kind;
   wire [     CM_DRBG_TAG_W-1:0] sh_u_tag;
   wire [     CM_DRBG_KEY_W-1:0] sh_u_key;
@@ -157,7 +154,6 @@ module cm_dseq (
   wire                          take_o;
   wire                          sh_o_valid;
   wire [    CM_DRBG_INST_W-1:0] sh_o_instance;
-  wire [   CM_DSEQ_EPOCH_W-1:0] sh_o_epoch;
   wire [    CM_DSEQ_KIND_W-1:0] sh_o_kind;
   wire [     CM_DRBG_TAG_W-1:0] sh_o_tag;
   wire [   CM_DRBG_COUNT_W-1:0] sh_o_count;
@@ -172,7 +168,6 @@ module cm_dseq (
   wire                          issue_busy;
   wire                          credit_back;
   wire [    CM_DRBG_INST_W-1:0] in_instance;
-  wire [   CM_DSEQ_EPOCH_W-1:0] in_epoch;
   wire                          in_lane;
   wire [    CM_DSEQ_ITEM_W-1:0] in_item;
   wire [                   1:0] in_index;
@@ -197,7 +192,6 @@ module cm_dseq (
 
   // PIPELINE OUTPUT FIELDS
   wire [    CM_DRBG_INST_W-1:0] out_instance = daes_dseq_meta[M_INST+:CM_DRBG_INST_W];
-  wire [   CM_DSEQ_EPOCH_W-1:0] out_epoch = daes_dseq_meta[M_EPOCH+:CM_DSEQ_EPOCH_W];
   wire                          out_lane = daes_dseq_meta[M_LANE];
   wire [    CM_DSEQ_ITEM_W-1:0] out_item = daes_dseq_meta[M_ITEM+:CM_DSEQ_ITEM_W];
   wire [                   1:0] out_index = daes_dseq_meta[M_INDEX+:2];
@@ -208,7 +202,7 @@ module cm_dseq (
   wire [                BW-1:0] out_data = daes_dseq_meta[M_DATA+:BW];
 
   assign dseq_daes_meta = {
-    in_data, in_kind, in_status, in_tag, in_last, in_index, in_item, in_lane, in_epoch, in_instance
+    in_data, in_kind, in_status, in_tag, in_last, in_index, in_item, in_lane, in_instance
   };
 
   cm_dseq_start u_start (
@@ -294,7 +288,6 @@ module cm_dseq (
       .zero_pend         (zero_pend),
       .phase_idle        (phase_idle),
       .pipe_empty        (pipe_empty),
-      .epoch_flat        (epoch_flat),
       .kind_flat         (kind_flat),
       .status_flat       (status_flat),
       .tag_flat          (tag_flat),
@@ -312,7 +305,6 @@ module cm_dseq (
       .flr_req              (flr_req),
       .wait_u               (wait_u),
       .wait_o               (wait_o),
-      .epoch_flat           (epoch_flat),
       .kind_flat            (kind_flat),
       .status_flat          (status_flat),
       .tag_flat             (tag_flat),
@@ -345,7 +337,6 @@ module cm_dseq (
       .take_u               (take_u),
       .sh_u_valid           (sh_u_valid),
       .sh_u_instance        (sh_u_instance),
-      .sh_u_epoch           (sh_u_epoch),
       .sh_u_kind            (sh_u_kind),
       .sh_u_tag             (sh_u_tag),
       .sh_u_key             (sh_u_key),
@@ -354,7 +345,6 @@ module cm_dseq (
       .take_o               (take_o),
       .sh_o_valid           (sh_o_valid),
       .sh_o_instance        (sh_o_instance),
-      .sh_o_epoch           (sh_o_epoch),
       .sh_o_kind            (sh_o_kind),
       .sh_o_tag             (sh_o_tag),
       .sh_o_count           (sh_o_count),
@@ -372,7 +362,6 @@ module cm_dseq (
       .take_u          (take_u),
       .sh_u_valid      (sh_u_valid),
       .sh_u_instance   (sh_u_instance),
-      .sh_u_epoch      (sh_u_epoch),
       .sh_u_kind       (sh_u_kind),
       .sh_u_tag        (sh_u_tag),
       .sh_u_key        (sh_u_key),
@@ -381,7 +370,6 @@ module cm_dseq (
       .take_o          (take_o),
       .sh_o_valid      (sh_o_valid),
       .sh_o_instance   (sh_o_instance),
-      .sh_o_epoch      (sh_o_epoch),
       .sh_o_kind       (sh_o_kind),
       .sh_o_tag        (sh_o_tag),
       .sh_o_count      (sh_o_count),
@@ -399,7 +387,6 @@ module cm_dseq (
       .issue_key_q     (dseq_daes_key),
       .issue_block_q   (dseq_daes_block),
       .issue_instance_q(in_instance),
-      .issue_epoch_q   (in_epoch),
       .issue_lane_q    (in_lane),
       .issue_item_q    (in_item),
       .issue_index_q   (in_index),
@@ -420,7 +407,6 @@ module cm_dseq (
       .out_valid              (daes_dseq_valid),
       .out_block              (daes_dseq_block),
       .out_instance           (out_instance),
-      .out_epoch              (out_epoch),
       .out_lane               (out_lane),
       .out_item               (out_item),
       .out_index              (out_index),
@@ -429,7 +415,6 @@ module cm_dseq (
       .out_status             (out_status),
       .out_kind               (out_kind),
       .out_data               (out_data),
-      .epoch_flat             (epoch_flat),
       .zero_pend              (zero_pend),
       .zero_valid             (zero_valid),
       .zero_instance          (zero_instance),

@@ -10,7 +10,6 @@ module cm_dseq_collect (
     input wire                         out_valid,
     input wire [ `CM_DRBG_BLOCK_W-1:0] out_block,
     input wire [  `CM_DRBG_INST_W-1:0] out_instance,
-    input wire [ `CM_DSEQ_EPOCH_W-1:0] out_epoch,
     input wire                         out_lane,
     input wire [  `CM_DSEQ_ITEM_W-1:0] out_item,
     input wire [                  1:0] out_index,
@@ -21,18 +20,17 @@ module cm_dseq_collect (
     input wire [ `CM_DRBG_BLOCK_W-1:0] out_data,
 
     // TABLES
-    input  wire [`CM_DRBG_NINST*`CM_DSEQ_EPOCH_W-1:0] epoch_flat,
-    input  wire [                 `CM_DRBG_NINST-1:0] zero_pend,
-    output wire                                       zero_valid,
-    output wire [                `CM_DRBG_INST_W-1:0] zero_instance,
-    output reg                                        col_valid,
-    output reg  [                `CM_DRBG_INST_W-1:0] col_instance,
-    output reg  [               `CM_DSEQ_PHASE_W-1:0] col_phase,
-    output reg  [                `CM_DSEQ_KIND_W-1:0] col_kind,
-    output reg                                        col_ready,
-    output reg                                        col_str_clear,
-    output reg                                        col_count_one,
-    output reg                                        col_count_inc,
+    input  wire [  `CM_DRBG_NINST-1:0] zero_pend,
+    output wire                        zero_valid,
+    output wire [ `CM_DRBG_INST_W-1:0] zero_instance,
+    output reg                         col_valid,
+    output reg  [ `CM_DRBG_INST_W-1:0] col_instance,
+    output reg  [`CM_DSEQ_PHASE_W-1:0] col_phase,
+    output reg  [ `CM_DSEQ_KIND_W-1:0] col_kind,
+    output reg                         col_ready,
+    output reg                         col_str_clear,
+    output reg                         col_count_one,
+    output reg                         col_count_inc,
 
     // STATE STORE
     output wire                        dseq_dstate_wr_valid,
@@ -71,11 +69,11 @@ module cm_dseq_collect (
   wire [N-1:0] flr = {1'b0, flr_req};
 
   // CURRENT ITEM
-  // Items of an instance whose FLR started after they were issued no longer
-  // match its epoch. Raw blocks belong to no command.
-  wire [CM_DSEQ_EPOCH_W-1:0] epoch = epoch_flat[out_instance*CM_DSEQ_EPOCH_W+:CM_DSEQ_EPOCH_W];
+  // Items of an instance in FLR are dropped. Its FLR ends only when none of
+  // its items is left in the pipeline, so nothing issued before an FLR gets
+  // through after it. Raw blocks belong to no command.
   wire raw = out_item == CM_DSEQ_IT_RAW;
-  wire live = out_valid && (raw || (out_epoch == epoch && !flr[out_instance]));
+  wire live = out_valid && (raw || !flr[out_instance]);
   wire item = out_valid && (out_item == CM_DSEQ_IT_OUT || out_item == CM_DSEQ_IT_STATUS);
   wire update = live && out_item == CM_DSEQ_IT_UPD;
   wire status = live && out_item == CM_DSEQ_IT_STATUS;

@@ -10,7 +10,6 @@ module cm_dseq_issue (
     output wire                        take_u,
     input  wire                        sh_u_valid,
     input  wire [ `CM_DRBG_INST_W-1:0] sh_u_instance,
-    input  wire [`CM_DSEQ_EPOCH_W-1:0] sh_u_epoch,
     input  wire [ `CM_DSEQ_KIND_W-1:0] sh_u_kind,
     input  wire [  `CM_DRBG_TAG_W-1:0] sh_u_tag,
     input  wire [  `CM_DRBG_KEY_W-1:0] sh_u_key,
@@ -21,7 +20,6 @@ module cm_dseq_issue (
     output wire                         take_o,
     input  wire                         sh_o_valid,
     input  wire [  `CM_DRBG_INST_W-1:0] sh_o_instance,
-    input  wire [ `CM_DSEQ_EPOCH_W-1:0] sh_o_epoch,
     input  wire [  `CM_DSEQ_KIND_W-1:0] sh_o_kind,
     input  wire [   `CM_DRBG_TAG_W-1:0] sh_o_tag,
     input  wire [ `CM_DRBG_COUNT_W-1:0] sh_o_count,
@@ -45,7 +43,6 @@ module cm_dseq_issue (
     output reg [   `CM_DRBG_KEY_W-1:0] issue_key_q,
     output reg [ `CM_DRBG_BLOCK_W-1:0] issue_block_q,
     output reg [  `CM_DRBG_INST_W-1:0] issue_instance_q,
-    output reg [ `CM_DSEQ_EPOCH_W-1:0] issue_epoch_q,
     output reg                         issue_lane_q,
     output reg [  `CM_DSEQ_ITEM_W-1:0] issue_item_q,
     output reg [                  1:0] issue_index_q,
@@ -74,7 +71,6 @@ module cm_dseq_issue (
   // ACTIVE CONTEXT, LANE U
   reg u_valid_q;
   reg [CM_DRBG_INST_W-1:0] u_instance_q;
-  reg [CM_DSEQ_EPOCH_W-1:0] u_epoch_q;
   reg [CM_DSEQ_KIND_W-1:0] u_kind_q;
   reg [CM_DRBG_TAG_W-1:0] u_tag_q;
   reg [CM_DRBG_KEY_W-1:0] u_key_q;
@@ -85,7 +81,6 @@ module cm_dseq_issue (
   // ACTIVE CONTEXT, LANE O
   reg o_valid_q;
   reg [CM_DRBG_INST_W-1:0] o_instance_q;
-  reg [CM_DSEQ_EPOCH_W-1:0] o_epoch_q;
   reg [CM_DSEQ_KIND_W-1:0] o_kind_q;
   reg [CM_DRBG_TAG_W-1:0] o_tag_q;
   reg [CM_DRBG_COUNT_W-1:0] o_left_q;  // output blocks still to issue
@@ -143,12 +138,11 @@ module cm_dseq_issue (
 
   always @(posedge clk) begin
     if (take_u) begin
-      u_epoch_q <= sh_u_epoch;
-      u_kind_q  <= sh_u_kind;
-      u_tag_q   <= sh_u_tag;
-      u_key_q   <= sh_u_key;
-      u_v_q     <= sh_u_v;
-      u_data_q  <= sh_u_data;
+      u_kind_q <= sh_u_kind;
+      u_tag_q  <= sh_u_tag;
+      u_key_q  <= sh_u_key;
+      u_v_q    <= sh_u_v;
+      u_data_q <= sh_u_data;
     end else if (u_go) begin
       u_v_q <= u_v_next;
     end
@@ -183,7 +177,6 @@ module cm_dseq_issue (
 
   always @(posedge clk) begin
     if (take_o) begin
-      o_epoch_q  <= sh_o_epoch;
       o_tag_q    <= sh_o_tag;
       o_status_q <= sh_o_status;
       o_key_q    <= sh_o_key;
@@ -227,7 +220,6 @@ module cm_dseq_issue (
       issue_key_q      <= u_key_q;
       issue_block_q    <= u_v_next;
       issue_instance_q <= u_instance_q;
-      issue_epoch_q    <= u_epoch_q;
       issue_lane_q     <= 1'b0;
       issue_item_q     <= CM_DSEQ_IT_UPD;
       issue_index_q    <= u_index_q;
@@ -240,7 +232,6 @@ module cm_dseq_issue (
       issue_key_q      <= dkat_dseq_key;
       issue_block_q    <= dkat_dseq_block;
       issue_instance_q <= CM_DRBG_KAT_INST[CM_DRBG_INST_W-1:0];
-      issue_epoch_q    <= {CM_DSEQ_EPOCH_W{1'b0}};
       issue_lane_q     <= 1'b0;
       issue_item_q     <= CM_DSEQ_IT_RAW;
       issue_index_q    <= 2'd0;
@@ -253,7 +244,6 @@ module cm_dseq_issue (
       issue_key_q      <= o_status ? {CM_DRBG_KEY_W{1'b0}} : o_key_q;
       issue_block_q    <= o_status ? {BW{1'b0}} : o_v_next;
       issue_instance_q <= o_instance_q;
-      issue_epoch_q    <= o_epoch_q;
       issue_lane_q     <= 1'b1;
       issue_item_q     <= o_status ? CM_DSEQ_IT_STATUS : o_item ? CM_DSEQ_IT_OUT : CM_DSEQ_IT_UPD;
       issue_index_q    <= o_index_q;

@@ -9,7 +9,6 @@ module cm_dseq_load (
     // TABLES
     input  wire [                  `CM_DRBG_NINST-1:0] wait_u,
     input  wire [                  `CM_DRBG_NINST-1:0] wait_o,
-    input  wire [ `CM_DRBG_NINST*`CM_DSEQ_EPOCH_W-1:0] epoch_flat,
     input  wire [  `CM_DRBG_NINST*`CM_DSEQ_KIND_W-1:0] kind_flat,
     input  wire [`CM_DRBG_NINST*`CM_DRBG_STATUS_W-1:0] status_flat,
     input  wire [   `CM_DRBG_NINST*`CM_DRBG_TAG_W-1:0] tag_flat,
@@ -52,7 +51,6 @@ module cm_dseq_load (
     input  wire                        take_u,
     output reg                         sh_u_valid,
     output reg  [ `CM_DRBG_INST_W-1:0] sh_u_instance,
-    output reg  [`CM_DSEQ_EPOCH_W-1:0] sh_u_epoch,
     output reg  [ `CM_DSEQ_KIND_W-1:0] sh_u_kind,
     output reg  [  `CM_DRBG_TAG_W-1:0] sh_u_tag,
     output reg  [  `CM_DRBG_KEY_W-1:0] sh_u_key,
@@ -63,7 +61,6 @@ module cm_dseq_load (
     input  wire                         take_o,
     output reg                          sh_o_valid,
     output reg  [  `CM_DRBG_INST_W-1:0] sh_o_instance,
-    output reg  [ `CM_DSEQ_EPOCH_W-1:0] sh_o_epoch,
     output reg  [  `CM_DSEQ_KIND_W-1:0] sh_o_kind,
     output reg  [   `CM_DRBG_TAG_W-1:0] sh_o_tag,
     output reg  [ `CM_DRBG_COUNT_W-1:0] sh_o_count,
@@ -277,7 +274,6 @@ module cm_dseq_load (
   always @(posedge clk) begin
     if (pick && !pick_o) begin
       sh_u_instance <= grant_index;
-      sh_u_epoch    <= epoch_flat[grant_index*CM_DSEQ_EPOCH_W+:CM_DSEQ_EPOCH_W];
       sh_u_kind     <= pick_kind;
       sh_u_tag      <= tag_flat[grant_index*CM_DRBG_TAG_W+:CM_DRBG_TAG_W];
       if (!pick_state) begin
@@ -287,7 +283,6 @@ module cm_dseq_load (
     end
     if (pick && pick_o) begin
       sh_o_instance <= grant_index;
-      sh_o_epoch    <= epoch_flat[grant_index*CM_DSEQ_EPOCH_W+:CM_DSEQ_EPOCH_W];
       sh_o_kind     <= pick_kind;
       sh_o_tag      <= tag_flat[grant_index*CM_DRBG_TAG_W+:CM_DRBG_TAG_W];
       sh_o_count    <= count_flat[grant_index*CM_DRBG_COUNT_W+:CM_DRBG_COUNT_W];

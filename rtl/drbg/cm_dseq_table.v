@@ -1,4 +1,4 @@
-// Per-instance tables of the sequencer: phase, instance state, reseed counter, epoch and the running command.
+// Per-instance tables of the sequencer: phase, instance state, reseed counter and the running command.
 `include "cm_drbg_widths.vh"
 
 module cm_dseq_table (
@@ -64,7 +64,6 @@ module cm_dseq_table (
     output wire [`CM_DRBG_NINST-1:0] zero_pend,
     output wire [`CM_DRBG_NINST-1:0] phase_idle,
     output wire [`CM_DRBG_NINST-1:0] pipe_empty,
-    output wire [`CM_DRBG_NINST*`CM_DSEQ_EPOCH_W-1:0] epoch_flat,
     output wire [`CM_DRBG_NINST*`CM_DSEQ_KIND_W-1:0] kind_flat,
     output wire [`CM_DRBG_NINST*`CM_DRBG_STATUS_W-1:0] status_flat,
     output wire [`CM_DRBG_NINST*`CM_DRBG_TAG_W-1:0] tag_flat,
@@ -86,7 +85,6 @@ module cm_dseq_table (
   reg [CM_DSEQ_PHASE_W-1:0] phase_q[0:N-1];
   reg [CM_DRBG_ISTATE_W-1:0] istate_q[0:N-1];
   reg [CM_DRBG_CTR_W-1:0] count_q[0:N-1];  // reseed counter
-  reg [CM_DSEQ_EPOCH_W-1:0] epoch_q[0:N-1];
   reg [CM_DSEQ_INFLIGHT_W-1:0] inflight_q[0:N-1];
   reg [CM_DSEQ_KIND_W-1:0] kind_q[0:N-1];
   reg [CM_DRBG_STATUS_W-1:0] status_q[0:N-1];
@@ -200,23 +198,14 @@ module cm_dseq_table (
     end
   end
 
-  // EPOCH, FLR AND ZERO WRITES
-  // The epoch moves on when an FLR starts, so blocks issued before it no
-  // longer match at the pipeline output. The FLR then waits for the last of
-  // them, so two FLRs close together never share an epoch value in flight.
+  // FLR AND ZERO WRITES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flr_q  <= {N{1'b0}};
       zero_q <= {N{1'b0}};
-      for (i = 0; i < N; i = i + 1) begin
-        epoch_q[i] <= {CM_DSEQ_EPOCH_W{1'b0}};
-      end
     end else begin
       flr_q <= flr;
       for (i = 0; i < N; i = i + 1) begin
-        if (flr_rise[i]) begin
-          epoch_q[i] <= epoch_q[i] + 1'b1;
-        end
         if (flr_rise[i] || (dec_hit[i] && dec_zero && !flr[i])) begin
           zero_q[i] <= 1'b1;
         end else if (zero_hit[i]) begin
@@ -254,7 +243,6 @@ module cm_dseq_table (
       assign wait_o[g] = phase_q[g] == CM_DSEQ_PH_WAIT && !zero_q[g] && kind_q[g][2];
       assign phase_idle[g] = phase_q[g] == CM_DSEQ_PH_IDLE;
       assign pipe_empty[g] = inflight_q[g] == {CM_DSEQ_INFLIGHT_W{1'b0}};
-      assign epoch_flat[g*CM_DSEQ_EPOCH_W+:CM_DSEQ_EPOCH_W] = epoch_q[g];
       assign kind_flat[g*CM_DSEQ_KIND_W+:CM_DSEQ_KIND_W] = kind_q[g];
       assign status_flat[g*CM_DRBG_STATUS_W+:CM_DRBG_STATUS_W] = status_q[g];
       assign tag_flat[g*CM_DRBG_TAG_W+:CM_DRBG_TAG_W] = tag_q[g];

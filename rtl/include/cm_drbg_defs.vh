@@ -131,6 +131,5 @@ localparam CM_DSEQ_IT_OUT = 2'd0;
 localparam CM_DSEQ_IT_UPD = 2'd1;
 localparam CM_DSEQ_IT_STATUS = 2'd2;
 localparam CM_DSEQ_IT_RAW = 2'd3;
-localparam CM_DSEQ_EPOCH_W = `CM_DSEQ_EPOCH_W;
 localparam CM_DSEQ_INFLIGHT_W = 5;
 localparam CM_DSEQ_CREDIT_W = `CM_DSEQ_CREDIT_W;

@@ -24,14 +24,13 @@
 `define CM_DRBG_BUF_W 2
 
 // PIPELINE AND QUEUES
-`define CM_DRBG_META_W 156  // sequencer meta word
+`define CM_DRBG_META_W 154  // sequencer meta word
 `define CM_DRBG_FIFO_DEPTH 32
 
 // SEQUENCER
 `define CM_DSEQ_PHASE_W 3
 `define CM_DSEQ_KIND_W 3
 `define CM_DSEQ_ITEM_W 2
-`define CM_DSEQ_EPOCH_W 2
 `define CM_DSEQ_CREDIT_W 6
 
 // REGISTER PORT
