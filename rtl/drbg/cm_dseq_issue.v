@@ -65,6 +65,9 @@ module cm_dseq_issue (
 
   localparam N = CM_DRBG_NINST;
   localparam BW = CM_DRBG_BLOCK_W;
+  localparam LO_W = 32;  // counter half that increments in one cycle
+  localparam HI_W = BW - LO_W;
+  localparam HI_BYTES = HI_W / 8;
 
   wire [N-1:0] flr = {1'b0, flr_req};
 
@@ -74,7 +77,11 @@ module cm_dseq_issue (
   reg [CM_DSEQ_KIND_W-1:0] u_kind_q;
   reg [CM_DRBG_TAG_W-1:0] u_tag_q;
   reg [CM_DRBG_KEY_W-1:0] u_key_q;
-  reg [BW-1:0] u_v_q;
+  reg [LO_W-1:0] u_lo_q;
+  reg [HI_W-1:0] u_hi_q;
+  reg [HI_BYTES-1:0] u_ones_q;
+  reg [HI_W-1:0] u_hi_inc_q;  // u_hi_q + 1, two cycles late
+  reg [1:0] u_fresh_q;  // first two cycles after a take
   reg [CM_DRBG_SEED_W-1:0] u_data_q;
   reg [1:0] u_index_q;
 
@@ -86,11 +93,45 @@ module cm_dseq_issue (
   reg [CM_DRBG_COUNT_W-1:0] o_left_q;  // output blocks still to issue
   reg [CM_DRBG_STATUS_W-1:0] o_status_q;
   reg [CM_DRBG_KEY_W-1:0] o_key_q;
-  reg [BW-1:0] o_v_q;
+  reg [LO_W-1:0] o_lo_q;
+  reg [HI_W-1:0] o_hi_q;
+  reg [HI_BYTES-1:0] o_ones_q;
+  reg [HI_W-1:0] o_hi_inc_q;
+  reg [1:0] o_fresh_q;
   reg [CM_DRBG_SEED_W-1:0] o_data_q;
   reg [1:0] o_index_q;
 
   reg [CM_DSEQ_CREDIT_W-1:0] credit_q;
+
+  // The high half's increment takes two register stages: the all-ones flag
+  // of each byte, then the sum. Left as one adder, synthesis builds a chain
+  // of about 35 gates here.
+  function [HI_BYTES-1:0] byte_ones;
+    input [HI_W-1:0] value;
+    integer b;
+    begin
+      for (b = 0; b < HI_BYTES; b = b + 1) begin
+        byte_ones[b] = &value[8*b+:8];
+      end
+    end
+  endfunction
+
+  function [HI_W-1:0] hi_increment;
+    input [HI_W-1:0] value;
+    input [HI_BYTES-1:0] ones;
+    reg carry;
+    integer b;
+    integer j;
+    begin
+      carry = 1'b1;
+      for (b = 0; b < HI_BYTES; b = b + 1) begin
+        for (j = 0; j < 8; j = j + 1) begin
+          hi_increment[8*b+j] = value[8*b+j] ^ (carry & (&(value[8*b+:8] | (8'hff << j))));
+        end
+        carry = carry & ones[b];
+      end
+    end
+  endfunction
 
   // SLOT
   // Lane U goes first. A raw block takes lane U when no pass holds it, and
@@ -100,9 +141,24 @@ module cm_dseq_issue (
   wire o_status = o_kind_q == CM_DSEQ_PK_STATUS;
   wire o_item = o_status || o_left_q != {CM_DRBG_COUNT_W{1'b0}};
   wire has_credit = credit_q != {CM_DSEQ_CREDIT_W{1'b0}};
-  wire u_go = u_valid_q && !u_flr;
+
+  // COUNTER
+  // Every block of a pass encrypts the next counter value. The low half
+  // counts in one cycle, and the high half takes its registered increment on
+  // a carry. That increment lags a take by two cycles, so a carry in the
+  // first two cycles of a pass waits. After a carry the next one is at least
+  // 2^32 blocks away.
+  wire u_carry = &u_lo_q;
+  wire o_carry = &o_lo_q;
+  wire [BW-1:0] u_v_next = {u_carry ? u_hi_inc_q : u_hi_q, u_lo_q + 1'b1};
+  wire [BW-1:0] o_v_next = {o_carry ? o_hi_inc_q : o_hi_q, o_lo_q + 1'b1};
+  wire u_hold = u_carry && (|u_fresh_q);
+  wire o_hold = o_carry && (|o_fresh_q);
+
+  wire u_go = u_valid_q && !u_flr && !u_hold;
   wire raw_go = !u_valid_q && dkat_dseq_valid;
-  wire o_go = o_valid_q && !o_flr && !u_valid_q && !dkat_dseq_valid && (!o_item || has_credit);
+  wire o_go = o_valid_q && !o_flr && !o_hold && !u_valid_q && !dkat_dseq_valid &&
+              (!o_item || has_credit);
 
   wire u_end = u_go && u_index_q == 2'd2;
   wire o_end = o_go && (o_status || (!o_item && o_index_q == 2'd2));
@@ -113,17 +169,15 @@ module cm_dseq_issue (
   assign take_o = o_free && sh_o_valid && !flr[sh_o_instance];
   assign dseq_dkat_ready = !u_valid_q;
 
-  // Every block of a pass encrypts the next counter value.
-  wire [BW-1:0] u_v_next = u_v_q + 1'b1;
-  wire [BW-1:0] o_v_next = o_v_q + 1'b1;
-
   // LANE U
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u_valid_q    <= 1'b0;
       u_instance_q <= {CM_DRBG_INST_W{1'b0}};
       u_index_q    <= 2'd0;
+      u_fresh_q    <= 2'b00;
     end else begin
+      u_fresh_q <= {u_fresh_q[0], take_u};
       if (take_u) begin
         u_valid_q    <= 1'b1;
         u_instance_q <= sh_u_instance;
@@ -141,11 +195,15 @@ module cm_dseq_issue (
       u_kind_q <= sh_u_kind;
       u_tag_q  <= sh_u_tag;
       u_key_q  <= sh_u_key;
-      u_v_q    <= sh_u_v;
+      u_lo_q   <= sh_u_v[LO_W-1:0];
+      u_hi_q   <= sh_u_v[BW-1:LO_W];
       u_data_q <= sh_u_data;
     end else if (u_go) begin
-      u_v_q <= u_v_next;
+      u_lo_q <= u_v_next[LO_W-1:0];
+      u_hi_q <= u_v_next[BW-1:LO_W];
     end
+    u_ones_q   <= byte_ones(u_hi_q);
+    u_hi_inc_q <= hi_increment(u_hi_q, u_ones_q);
   end
 
   // LANE O
@@ -156,7 +214,9 @@ module cm_dseq_issue (
       o_kind_q     <= CM_DSEQ_PK_STATUS;
       o_left_q     <= {CM_DRBG_COUNT_W{1'b0}};
       o_index_q    <= 2'd0;
+      o_fresh_q    <= 2'b00;
     end else begin
+      o_fresh_q <= {o_fresh_q[0], take_o};
       if (take_o) begin
         o_valid_q    <= 1'b1;
         o_instance_q <= sh_o_instance;
@@ -180,11 +240,15 @@ module cm_dseq_issue (
       o_tag_q    <= sh_o_tag;
       o_status_q <= sh_o_status;
       o_key_q    <= sh_o_key;
-      o_v_q      <= sh_o_v;
+      o_lo_q     <= sh_o_v[LO_W-1:0];
+      o_hi_q     <= sh_o_v[BW-1:LO_W];
       o_data_q   <= sh_o_data;
     end else if (o_go) begin
-      o_v_q <= o_v_next;
+      o_lo_q <= o_v_next[LO_W-1:0];
+      o_hi_q <= o_v_next[BW-1:LO_W];
     end
+    o_ones_q   <= byte_ones(o_hi_q);
+    o_hi_inc_q <= hi_increment(o_hi_q, o_ones_q);
   end
 
   // CREDIT

@@ -914,6 +914,13 @@ module tb_dseq;
       submit(i, CM_DRBG_OP_GEN, i < 4 ? 255 : 256, 0, i[1]);
     end
     wait_quiet();
+    // carries from the low 32 bits into a high half that is not all ones
+    for (int i = 0; i < 8; i++) begin
+      row_v[i] = {$urandom, $urandom, $urandom, 32'hffff_ffff - 32'(3 * i)};
+      ref_v[i] = row_v[i];
+      submit(i, CM_DRBG_OP_GEN, 20, 0, i[0]);
+    end
+    wait_quiet();
     for (int i = 0; i < 8; i++) begin
       row_v[i] = '1 - 128'(2 + i);
       ref_v[i] = row_v[i];
