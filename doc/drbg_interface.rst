@@ -782,6 +782,93 @@ the output.
      - 1, 6
      - double error found on a state read
 
+We keep each instance's phase in flops and move it along as a command runs:
+started, waiting for a seed, waiting for the loader, loading, and running in
+a lane or in the pipeline. Exactly one part of the sequencer owns an instance
+in each phase. A command starts round robin among the instances with
+``dcmd_dseq_pend`` set that are idle and owe no zero write. Its descriptor is
+decoded two cycles after the start, and the reseed counter is compared with
+``dcmd_interval`` as the descriptor arrives.
+
+A pass is loaded into the shadow context of its lane while the active
+context issues, so passes of a lane follow each other without a gap. The
+next pass of the same instance is loaded only after the previous one has
+written the state, about 20 cycles after its last block. An instantiate and
+a reseed answer OK through a status item in lane O after their Update is
+written, and an uninstantiate answers OK after its zero write.
+
+Port behaviour that the other units rely on:
+
+- Strings are read with ``dseq_dcmd_str_slot`` = ``{instance, which}``,
+  where ``which`` is bit 0 of ``dcmd_dseq_desc_slot``.
+- ``dseq_dseed_sel`` stays on the seed's buffer for the whole load, and
+  ``dseed_dseq_seed`` must follow it in the same cycle. The seed is 384 bits
+  with its first beat in bits 383:256, like a string.
+- The key written to the state store and given to the pipeline holds the
+  first 16 bytes of the Update output in bits 255:128, and its first byte in
+  bits 255:248.
+- ``dseq_dstate_rd_valid`` stays high, with its row, until the read is
+  taken.
+- ``dseq_dkat_ready`` is low while an update pass holds lane U. Raw blocks
+  go ahead of lane O.
+- ``dseq_idle`` is registered. It is high when no command runs, no pass is
+  loaded, no zero write is owed and no block is in the pipeline.
+- ``dseq_err_valid`` follows the end of the load that met the double error
+  by one cycle, together with the release of its seed buffer, if any.
+
+The meta word (``CM_DRBG_META_W`` = 154) is carried unchanged by the
+pipeline. Its fields, from bit 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 5:0
+     - instance (33 for raw blocks)
+   * - 6
+     - lane, 1 for lane O
+   * - 8:7
+     - item: 0 output block, 1 update block, 2 status item, 3 raw block
+   * - 10:9
+     - update block index, 0 to 2
+   * - 11
+     - last block of a response
+   * - 19:12
+     - tag
+   * - 22:20
+     - status of a status item
+   * - 25:23
+     - pass kind: instantiate, reseed, reseed of a generate, Update(A) ahead
+       of a generate, generate, status item
+   * - 153:26
+     - the 128 bits of Update data that the collector XORs into an update
+       block
+
+FLR in the sequencer
+~~~~~~~~~~~~~~~~~~~~
+
+From the cycle ``flr_req[f]`` rises we start, issue and load nothing for f.
+In that cycle and every later one of the FLR, ``dseq_dcmd_start_valid``,
+``dseq_dseed_req_valid``, ``dseq_dcmd_done_valid`` and ``dseq_drsp_valid``
+are held low for f, so these four outputs and ``dseq_flr_done`` depend on
+``flr_req`` through logic. An output item of f that is dropped this way, or
+dropped at the pipeline output, gives its credit back inside the sequencer
+and is never reported on ``drsp_dseq_free``.
+
+Items of f that leave the pipeline while f is in FLR are dropped, and
+``dseq_flr_done[f]`` waits until no block of f is left in the pipeline and
+f's row has been written to zero. Nothing issued before an FLR can therefore
+get through after it, however close two FLRs of f come. The zero writes of
+all instances share the write port with the pass writes, which go first, so
+33 FLRs at once end within about 40 cycles.
+
+The sequencer never releases a seed buffer of an instance whose FLR has
+started, and it ignores a seed answer for an instance that is not waiting
+for one. ``cm_dseed`` clears and frees f's buffer itself. A load that an FLR
+ended may still read up to three string beats of f's slot after the FLR has
+started, and their data is not used.
+
 AES pipeline (cm_daes)
 ----------------------
 
