@@ -1,24 +1,24 @@
 // Assertions for the seed fetch of the CTR_DRBG engine.
 module cm_dseed_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [ 32:0] flr_req,
-    input logic         seed_req_valid,
-    input logic         seed_req_ready,
-    input logic [  5:0] seed_req_instance,
-    input logic         seed_req_gen,
-    input logic         seed_rsp_ready,
-    input logic [ 15:0] dcmd_seed_timeout,
-    input logic         dseed_dseq_done_valid,
-    input logic [  5:0] dseed_dseq_done_instance,
-    input logic         dseed_dseq_done_ok,
-    input logic [  1:0] dseed_dseq_done_buf,
-    input logic         dseq_dseed_rel_valid,
-    input logic [  1:0] dseq_dseed_rel_buf,
-    input logic         dseed_dkat_req_valid,
-    input logic         dseed_dkat_req_gen,
-    input logic         dkat_busy,
-    input logic [ 32:0] dseed_flr_done
+    input logic        clk,
+    input logic        rst_n,
+    input logic [32:0] flr_req,
+    input logic        seed_req_valid,
+    input logic        seed_req_ready,
+    input logic [ 5:0] seed_req_instance,
+    input logic        seed_req_gen,
+    input logic        seed_rsp_ready,
+    input logic [15:0] dcmd_seed_timeout,
+    input logic        dseed_dseq_done_valid,
+    input logic [ 5:0] dseed_dseq_done_instance,
+    input logic        dseed_dseq_done_ok,
+    input logic [ 1:0] dseed_dseq_done_buf,
+    input logic        dseq_dseed_rel_valid,
+    input logic [ 1:0] dseq_dseed_rel_buf,
+    input logic        dseed_dkat_req_valid,
+    input logic        dseed_dkat_req_gen,
+    input logic        dkat_busy,
+    input logic [32:0] dseed_flr_done
 );
 
   localparam int NINST = 34;
@@ -93,7 +93,7 @@ module cm_dseed_chk (
         held_flr[dseq_dseed_rel_buf] <= 0;
       end
       if (dseed_dseq_done_valid && dseed_dseq_done_ok) begin
-        held[dseed_dseq_done_buf]  <= 1;
+        held[dseed_dseq_done_buf] <= 1;
         held_flr[dseed_dseq_done_buf] <= 0;
         owner[dseed_dseq_done_buf] <= dseed_dseq_done_instance;
       end
@@ -123,7 +123,11 @@ module cm_dseed_chk (
   else $error("generation bit of instance %0d did not flip", take_inst);
 
   a_four_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(outstanding) + $countones(held) <= NBUF)
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      outstanding
+  ) + $countones(
+      held
+  ) <= NBUF)
   else $error("more seed requests and held seeds than buffers");
 
   for (genvar i = 0; i < NINST; i++) begin : g_inst

@@ -30,9 +30,7 @@ module cm_dstate_chk (
   else $error("state read taken without data two cycles later");
 
   a_read_data_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) dstate_dseq_rd_valid |-> $past(
-      read_take, 2
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) dstate_dseq_rd_valid |-> $past(read_take, 2))
   else $error("state read data with no read taken two cycles earlier");
 
   a_read_hold :

@@ -89,10 +89,17 @@ module tb_dstate;
           automatic logic [383:0] expect_state = (r.err == 2) ? '0 : r.state;
           checks++;
           reads_done++;
-          if (r.due != cycle) fail($sformatf("row %0d read data %0d cycles late", r.row, cycle - r.due));
+          if (r.due != cycle)
+            fail($sformatf("row %0d read data %0d cycles late", r.row, cycle - r.due));
           if ({dstate_dseq_rd_key, dstate_dseq_rd_v} !== expect_state)
-            fail($sformatf("row %0d read %h, expected %h", r.row,
-                           {dstate_dseq_rd_key, dstate_dseq_rd_v}, expect_state));
+            fail($sformatf(
+                 "row %0d read %h, expected %h",
+                 r.row,
+                 {
+                   dstate_dseq_rd_key, dstate_dseq_rd_v
+                 },
+                 expect_state
+                 ));
           if (dstate_dseq_rd_double !== (r.err == 2))
             fail($sformatf("row %0d double flag %b", r.row, dstate_dseq_rd_double));
           if (dstate_stat_single !== (r.err == 1))
@@ -108,16 +115,16 @@ module tb_dstate;
       if (dseq_dstate_rd_valid && dstate_dseq_rd_ready) begin
         read_t r;
         if (dseq_dstate_wr_valid) fail("read taken in the cycle of a write");
-        r.due = cycle + 2;
-        r.row = dseq_dstate_rd_row;
+        r.due   = cycle + 2;
+        r.row   = dseq_dstate_rd_row;
         r.state = model_state[dseq_dstate_rd_row];
-        r.err = model_err[dseq_dstate_rd_row];
+        r.err   = model_err[dseq_dstate_rd_row];
         reads_q.push_back(r);
         reads_taken++;
       end
       if (dseq_dstate_wr_valid) begin
         model_state[dseq_dstate_wr_row] = {dseq_dstate_wr_key, dseq_dstate_wr_v};
-        model_err[dseq_dstate_wr_row] = 0;
+        model_err[dseq_dstate_wr_row]   = 0;
       end
       if (dstate_stat_single) singles_seen++;
       if (dstate_stat_double) doubles_seen++;
@@ -192,7 +199,8 @@ module tb_dstate;
     for (int r = 0; r < 64; r++) begin
       for (int w = 0; w < NWORDS; w++) begin
         checks++;
-        if (peek_word(r, w) !== encode_word(64'd0)) fail($sformatf("row %0d word %0d not zero", r, w));
+        if (peek_word(r, w) !== encode_word(64'd0))
+          fail($sformatf("row %0d word %0d not zero", r, w));
       end
     end
   endtask
@@ -273,8 +281,8 @@ module tb_dstate;
     drain();
     checks++;
     if (singles_seen != 200 || doubles_seen != 200)
-      fail($sformatf("%0d single and %0d double pulses, expected 200 each", singles_seen,
-                     doubles_seen));
+      fail($sformatf(
+           "%0d single and %0d double pulses, expected 200 each", singles_seen, doubles_seen));
   endtask
 
   // MAIN

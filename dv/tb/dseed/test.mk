@@ -1,0 +1,7 @@
+DSEED_TESTS := basic status late shape flr kat random
+
+TESTS += $(addprefix dseed_,$(DSEED_TESTS))
+
+$(foreach t,$(DSEED_TESTS),$(eval dseed_$(t).files := dv/tb/dseed/tb.f))
+$(foreach t,$(DSEED_TESTS),$(eval dseed_$(t).top := tb_dseed))
+$(foreach t,$(DSEED_TESTS),$(eval dseed_$(t).args := +TEST=$(t)))
