@@ -115,7 +115,7 @@ module cm_dseq (
   wire [     CM_DRBG_TAG_W-1:0] dec_tag;
   wire [   CM_DRBG_COUNT_W-1:0] dec_count;
   wire                          dec_str;
-  wire                          dec_which;
+  wire [    CM_DRBG_SLOT_W-1:0] dec_slot;
   wire                          dec_zero;
   wire [    CM_DRBG_INST_W-1:0] count_rd_instance;
   wire [     CM_DRBG_CTR_W-1:0] count_rd;
@@ -133,7 +133,7 @@ module cm_dseq (
   wire [   N*CM_DRBG_TAG_W-1:0] tag_flat;
   wire [ N*CM_DRBG_COUNT_W-1:0] count_flat;
   wire [                 N-1:0] str_flat;
-  wire [                 N-1:0] which_flat;
+  wire [  N*CM_DRBG_SLOT_W-1:0] slot_flat;
   wire [   N*CM_DRBG_BUF_W-1:0] buf_flat;
 
   // LOADER
@@ -236,7 +236,7 @@ module cm_dseq (
       .dec_tag                 (dec_tag),
       .dec_count               (dec_count),
       .dec_str                 (dec_str),
-      .dec_which               (dec_which),
+      .dec_slot                (dec_slot),
       .dec_zero                (dec_zero),
       .busy                    (start_busy)
   );
@@ -255,7 +255,7 @@ module cm_dseq (
       .dec_tag           (dec_tag),
       .dec_count         (dec_count),
       .dec_str           (dec_str),
-      .dec_which         (dec_which),
+      .dec_slot          (dec_slot),
       .dec_zero          (dec_zero),
       .seed_valid        (dseed_dseq_done_valid),
       .seed_instance     (dseed_dseq_done_instance),
@@ -293,7 +293,7 @@ module cm_dseq (
       .tag_flat          (tag_flat),
       .count_flat        (count_flat),
       .str_flat          (str_flat),
-      .which_flat        (which_flat),
+      .slot_flat         (slot_flat),
       .buf_flat          (buf_flat),
       .istate_flat       (dseq_inst_state),
       .flr_done          (dseq_flr_done)
@@ -310,7 +310,7 @@ module cm_dseq (
       .tag_flat             (tag_flat),
       .count_flat           (count_flat),
       .str_flat             (str_flat),
-      .which_flat           (which_flat),
+      .slot_flat            (slot_flat),
       .buf_flat             (buf_flat),
       .load_pick_valid      (load_pick_valid),
       .load_pick_instance   (load_pick_instance),

@@ -14,7 +14,7 @@ module cm_dseq_load (
     input  wire [   `CM_DRBG_NINST*`CM_DRBG_TAG_W-1:0] tag_flat,
     input  wire [ `CM_DRBG_NINST*`CM_DRBG_COUNT_W-1:0] count_flat,
     input  wire [                  `CM_DRBG_NINST-1:0] str_flat,
-    input  wire [                  `CM_DRBG_NINST-1:0] which_flat,
+    input  wire [  `CM_DRBG_NINST*`CM_DRBG_SLOT_W-1:0] slot_flat,
     input  wire [   `CM_DRBG_NINST*`CM_DRBG_BUF_W-1:0] buf_flat,
     output wire                                        load_pick_valid,
     output wire [                 `CM_DRBG_INST_W-1:0] load_pick_instance,
@@ -91,7 +91,7 @@ module cm_dseq_load (
   reg need_state_q;
   reg need_str_q;
   reg seeded_q;
-  reg which_q;
+  reg [CM_DRBG_SLOT_W-1:0] slot_q;
   reg [CM_DRBG_BUF_W-1:0] buf_q;
   reg first_q;  // first cycle after the pick
   reg kill_q;  // FLR of the instance seen, end without effect
@@ -167,7 +167,7 @@ module cm_dseq_load (
       need_state_q <= 1'b0;
       need_str_q   <= 1'b0;
       seeded_q     <= 1'b0;
-      which_q      <= 1'b0;
+      slot_q       <= {CM_DRBG_SLOT_W{1'b0}};
       buf_q        <= {CM_DRBG_BUF_W{1'b0}};
       first_q      <= 1'b0;
       kill_q       <= 1'b0;
@@ -195,7 +195,7 @@ module cm_dseq_load (
         need_state_q <= pick_state;
         need_str_q   <= pick_str;
         seeded_q     <= pick_seeded;
-        which_q      <= which_flat[grant_index];
+        slot_q       <= slot_flat[grant_index*CM_DRBG_SLOT_W+:CM_DRBG_SLOT_W];
         buf_q        <= buf_flat[grant_index*CM_DRBG_BUF_W+:CM_DRBG_BUF_W];
         kill_q       <= 1'b0;
         rd_sent_q    <= 1'b0;
@@ -233,7 +233,7 @@ module cm_dseq_load (
   assign dseq_dstate_rd_valid = busy_q && need_state_q && !rd_sent_q;
   assign dseq_dstate_rd_row   = inst_q;
   assign dseq_dcmd_str_valid  = busy_q && need_str_q && beat_q != 2'd3;
-  assign dseq_dcmd_str_slot   = {inst_q, which_q};
+  assign dseq_dcmd_str_slot   = slot_q;
   assign dseq_dcmd_str_beat   = beat_q;
   assign dseq_dseed_sel       = buf_q;
 

@@ -38,7 +38,7 @@ module cm_dseq_start (
     output wire [                  `CM_DRBG_TAG_W-1:0] dec_tag,
     output wire [                `CM_DRBG_COUNT_W-1:0] dec_count,
     output wire                                        dec_str,
-    output wire                                        dec_which,
+    output wire [                 `CM_DRBG_SLOT_W-1:0] dec_slot,
     output reg                                         dec_zero,
     output wire                                        busy
 );
@@ -109,7 +109,7 @@ module cm_dseq_start (
   reg [CM_DRBG_COUNT_W-1:0] eval_count_q;
   reg                       eval_pr_q;
   reg                       eval_str_q;
-  reg                       eval_which_q;
+  reg [ CM_DRBG_SLOT_W-1:0] eval_slot_q;
   reg                       eval_due_q;  // reseed counter above the interval
 
   always @(posedge clk or negedge rst_n) begin
@@ -144,13 +144,10 @@ module cm_dseq_start (
     if (desc_due_q) begin
       eval_tag_q   <= dcmd_dseq_desc_tag;
       eval_count_q <= dcmd_dseq_desc_count;
-      eval_which_q <= dcmd_dseq_desc_slot[0];
+      eval_slot_q  <= dcmd_dseq_desc_slot;
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CM_DRBG_SLOT_W-2:0] slot_instance = dcmd_dseq_desc_slot[CM_DRBG_SLOT_W-1:1];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // DECISION
   wire [CM_DRBG_ISTATE_W-1:0] istate = istate_flat[eval_instance_q*CM_DRBG_ISTATE_W+:CM_DRBG_ISTATE_W];
@@ -207,7 +204,7 @@ module cm_dseq_start (
   assign dec_tag      = eval_tag_q;
   assign dec_count    = eval_count_q;
   assign dec_str      = eval_str_q;
-  assign dec_which    = eval_which_q;
+  assign dec_slot     = eval_slot_q;
 
   // SEED REQUEST
   reg                      seed_q;

@@ -19,7 +19,7 @@ module cm_dseq_table (
     input wire [   `CM_DRBG_TAG_W-1:0] dec_tag,
     input wire [ `CM_DRBG_COUNT_W-1:0] dec_count,
     input wire                         dec_str,
-    input wire                         dec_which,
+    input wire [  `CM_DRBG_SLOT_W-1:0] dec_slot,
     input wire                         dec_zero,      // uninstantiate
 
     // SEED ANSWERS
@@ -69,7 +69,7 @@ module cm_dseq_table (
     output wire [`CM_DRBG_NINST*`CM_DRBG_TAG_W-1:0] tag_flat,
     output wire [`CM_DRBG_NINST*`CM_DRBG_COUNT_W-1:0] count_flat,
     output wire [`CM_DRBG_NINST-1:0] str_flat,
-    output wire [`CM_DRBG_NINST-1:0] which_flat,
+    output wire [`CM_DRBG_NINST*`CM_DRBG_SLOT_W-1:0] slot_flat,
     output wire [`CM_DRBG_NINST*`CM_DRBG_BUF_W-1:0] buf_flat,
     output wire [`CM_DRBG_NINST*`CM_DRBG_ISTATE_W-1:0] istate_flat,
     output wire [`CM_DRBG_NFUNC-1:0] flr_done
@@ -92,7 +92,7 @@ module cm_dseq_table (
   reg [CM_DRBG_COUNT_W-1:0] blocks_q[0:N-1];
   reg [CM_DRBG_BUF_W-1:0] buf_q[0:N-1];
   reg [N-1:0] str_q;
-  reg [N-1:0] which_q;
+  reg [N*CM_DRBG_SLOT_W-1:0] slot_q;
   reg [N-1:0] zero_q;
   reg [N-1:0] flr_q;
 
@@ -193,7 +193,7 @@ module cm_dseq_table (
       if (dec_hit[i]) begin
         tag_q[i]    <= dec_tag;
         blocks_q[i] <= dec_count;
-        which_q[i]  <= dec_which;
+        slot_q[i*CM_DRBG_SLOT_W+:CM_DRBG_SLOT_W] <= dec_slot;
       end
     end
   end
@@ -255,9 +255,9 @@ module cm_dseq_table (
     end
   endgenerate
 
-  assign zero_pend  = zero_q;
-  assign str_flat   = str_q;
-  assign which_flat = which_q;
-  assign count_rd   = count_q[count_rd_instance];
+  assign zero_pend = zero_q;
+  assign str_flat  = str_q;
+  assign slot_flat = slot_q;
+  assign count_rd  = count_q[count_rd_instance];
 
 endmodule
