@@ -61,7 +61,19 @@ module cm_dcmd_regs (
   wire [CM_DRBG_REG_AW-1:0] addr = reg_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [7:0] word = addr[9:2];
-  wire take = reg_valid;
+  // Ready rises in the first cycle out of reset, so no request is taken in
+  // reset and lost.
+  reg ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  wire take = reg_valid && ready_q;
   wire write = take && reg_write;
   wire read = take && !reg_write;
 
@@ -207,9 +219,7 @@ module cm_dcmd_regs (
     end
   end
 
-  // The port never stalls, so ready is tied high. A request made while the
-  // unit is still in reset is lost.
-  assign reg_ready  = 1'b1;
+  assign reg_ready  = ready_q;
   assign reg_rvalid = rvalid_q;
   assign reg_rdata  = rdata_q;
 

@@ -55,132 +55,133 @@ module cm_drbg (
   /* verilator lint_on UNUSEDPARAM */
 
   // RESET
-  wire                              rst_sync_n;
+  wire                                      rst_sync_n;
 
   // COMMAND INTAKE
-  wire [         CM_DRBG_NINST-1:0] dcmd_dseq_pend;
-  wire                              dcmd_dseq_desc_valid;
-  wire [          CM_DRBG_OP_W-1:0] dcmd_dseq_desc_op;
-  wire [         CM_DRBG_TAG_W-1:0] dcmd_dseq_desc_tag;
-  wire [       CM_DRBG_COUNT_W-1:0] dcmd_dseq_desc_count;
-  wire                              dcmd_dseq_desc_pr;
-  wire                              dcmd_dseq_desc_str;
-  wire [        CM_DRBG_SLOT_W-1:0] dcmd_dseq_desc_slot;
-  wire [       CM_DRBG_BLOCK_W-1:0] dcmd_dseq_str_data;
-  wire                              dcmd_drsp_valid;
-  wire [        CM_DRBG_INST_W-1:0] dcmd_drsp_instance;
-  wire [         CM_DRBG_TAG_W-1:0] dcmd_drsp_tag;
-  wire [      CM_DRBG_STATUS_W-1:0] dcmd_drsp_status;
-  wire [         CM_DRBG_CTR_W-1:0] dcmd_interval;
-  wire [     CM_DRBG_TIMEOUT_W-1:0] dcmd_seed_timeout;
-  wire                              dcmd_kat_run;
-  wire                              dcmd_idle;
-  wire [         CM_DRBG_NFUNC-1:0] dcmd_flr_done;
-  wire                              dcmd_dkat_ready;
+  wire [                 CM_DRBG_NINST-1:0] dcmd_dseq_pend;
+  wire                                      dcmd_dseq_desc_valid;
+  wire [                  CM_DRBG_OP_W-1:0] dcmd_dseq_desc_op;
+  wire [                 CM_DRBG_TAG_W-1:0] dcmd_dseq_desc_tag;
+  wire [               CM_DRBG_COUNT_W-1:0] dcmd_dseq_desc_count;
+  wire                                      dcmd_dseq_desc_pr;
+  wire                                      dcmd_dseq_desc_str;
+  wire [                CM_DRBG_SLOT_W-1:0] dcmd_dseq_desc_slot;
+  wire [               CM_DRBG_BLOCK_W-1:0] dcmd_dseq_str_data;
+  wire                                      dcmd_drsp_valid;
+  wire [                CM_DRBG_INST_W-1:0] dcmd_drsp_instance;
+  wire [                 CM_DRBG_TAG_W-1:0] dcmd_drsp_tag;
+  wire [              CM_DRBG_STATUS_W-1:0] dcmd_drsp_status;
+  wire [                 CM_DRBG_CTR_W-1:0] dcmd_interval;
+  wire [             CM_DRBG_TIMEOUT_W-1:0] dcmd_seed_timeout;
+  wire                                      dcmd_kat_run;
+  wire                                      dcmd_idle;
+  wire [                 CM_DRBG_NFUNC-1:0] dcmd_flr_done;
+  wire                                      dcmd_dkat_ready;
 
   // SEQUENCER
-  wire                              dseq_dcmd_start_valid;
-  wire [        CM_DRBG_INST_W-1:0] dseq_dcmd_start_instance;
-  wire                              dseq_dcmd_done_valid;
-  wire [        CM_DRBG_INST_W-1:0] dseq_dcmd_done_instance;
-  wire                              dseq_dcmd_str_valid;
-  wire [        CM_DRBG_SLOT_W-1:0] dseq_dcmd_str_slot;
-  wire [                       1:0] dseq_dcmd_str_beat;
-  wire                              dseq_dstate_rd_valid;
-  wire [        CM_DRBG_INST_W-1:0] dseq_dstate_rd_row;
-  wire                              dseq_dstate_wr_valid;
-  wire [        CM_DRBG_INST_W-1:0] dseq_dstate_wr_row;
-  wire [         CM_DRBG_KEY_W-1:0] dseq_dstate_wr_key;
-  wire [       CM_DRBG_BLOCK_W-1:0] dseq_dstate_wr_v;
-  wire                              dseq_daes_valid;
-  wire [         CM_DRBG_KEY_W-1:0] dseq_daes_key;
-  wire [       CM_DRBG_BLOCK_W-1:0] dseq_daes_block;
-  wire [        CM_DRBG_META_W-1:0] dseq_daes_meta;
-  wire                              dseq_dseed_req_valid;
-  wire [        CM_DRBG_INST_W-1:0] dseq_dseed_req_instance;
-  wire [         CM_DRBG_BUF_W-1:0] dseq_dseed_sel;
-  wire                              dseq_dseed_rel_valid;
-  wire [         CM_DRBG_BUF_W-1:0] dseq_dseed_rel_buf;
-  wire                              dseq_drsp_valid;
-  wire [       CM_DRBG_BLOCK_W-1:0] dseq_drsp_data;
-  wire [        CM_DRBG_INST_W-1:0] dseq_drsp_instance;
-  wire [         CM_DRBG_TAG_W-1:0] dseq_drsp_tag;
-  wire                              dseq_drsp_last;
-  wire [      CM_DRBG_STATUS_W-1:0] dseq_drsp_status;
-  wire                              dseq_dkat_ready;
-  wire                              dseq_dkat_valid;
-  wire [       CM_DRBG_BLOCK_W-1:0] dseq_dkat_block;
+  wire                                      dseq_dcmd_start_valid;
+  wire [                CM_DRBG_INST_W-1:0] dseq_dcmd_start_instance;
+  wire                                      dseq_dcmd_done_valid;
+  wire [                CM_DRBG_INST_W-1:0] dseq_dcmd_done_instance;
+  wire                                      dseq_dcmd_str_valid;
+  wire [                CM_DRBG_SLOT_W-1:0] dseq_dcmd_str_slot;
+  wire [                               1:0] dseq_dcmd_str_beat;
+  wire                                      dseq_dstate_rd_valid;
+  wire [                CM_DRBG_INST_W-1:0] dseq_dstate_rd_row;
+  wire                                      dseq_dstate_wr_valid;
+  wire [                CM_DRBG_INST_W-1:0] dseq_dstate_wr_row;
+  wire [                 CM_DRBG_KEY_W-1:0] dseq_dstate_wr_key;
+  wire [               CM_DRBG_BLOCK_W-1:0] dseq_dstate_wr_v;
+  wire                                      dseq_daes_valid;
+  wire [                 CM_DRBG_KEY_W-1:0] dseq_daes_key;
+  wire [               CM_DRBG_BLOCK_W-1:0] dseq_daes_block;
+  wire [                CM_DRBG_META_W-1:0] dseq_daes_meta;
+  wire                                      dseq_dseed_req_valid;
+  wire [                CM_DRBG_INST_W-1:0] dseq_dseed_req_instance;
+  wire [                 CM_DRBG_BUF_W-1:0] dseq_dseed_sel;
+  wire                                      dseq_dseed_rel_valid;
+  wire [                 CM_DRBG_BUF_W-1:0] dseq_dseed_rel_buf;
+  wire                                      dseq_drsp_valid;
+  wire [               CM_DRBG_BLOCK_W-1:0] dseq_drsp_data;
+  wire [                CM_DRBG_INST_W-1:0] dseq_drsp_instance;
+  wire [                 CM_DRBG_TAG_W-1:0] dseq_drsp_tag;
+  wire                                      dseq_drsp_last;
+  wire [              CM_DRBG_STATUS_W-1:0] dseq_drsp_status;
+  wire                                      dseq_drsp_block;
+  wire                                      dseq_dkat_ready;
+  wire                                      dseq_dkat_valid;
+  wire [               CM_DRBG_BLOCK_W-1:0] dseq_dkat_block;
   wire [CM_DRBG_NINST*CM_DRBG_ISTATE_W-1:0] dseq_inst_state;
-  wire                              dseq_idle;
-  wire [         CM_DRBG_NFUNC-1:0] dseq_flr_done;
-  wire                              dseq_err_valid;
-  wire [        CM_DRBG_INST_W-1:0] dseq_err_instance;
+  wire                                      dseq_idle;
+  wire [                 CM_DRBG_NFUNC-1:0] dseq_flr_done;
+  wire                                      dseq_err_valid;
+  wire [                CM_DRBG_INST_W-1:0] dseq_err_instance;
 
   // AES PIPELINE
-  wire                              daes_dseq_valid;
-  wire [       CM_DRBG_BLOCK_W-1:0] daes_dseq_block;
-  wire [        CM_DRBG_META_W-1:0] daes_dseq_meta;
+  wire                                      daes_dseq_valid;
+  wire [               CM_DRBG_BLOCK_W-1:0] daes_dseq_block;
+  wire [                CM_DRBG_META_W-1:0] daes_dseq_meta;
 
   // STATE STORE
-  wire                              dstate_dseq_rd_ready;
-  wire                              dstate_dseq_rd_valid;
-  wire [         CM_DRBG_KEY_W-1:0] dstate_dseq_rd_key;
-  wire [       CM_DRBG_BLOCK_W-1:0] dstate_dseq_rd_v;
-  wire                              dstate_dseq_rd_double;
-  wire                              dstate_init_done;
-  wire                              dstate_stat_single;
-  wire                              dstate_stat_double;
+  wire                                      dstate_dseq_rd_ready;
+  wire                                      dstate_dseq_rd_valid;
+  wire [                 CM_DRBG_KEY_W-1:0] dstate_dseq_rd_key;
+  wire [               CM_DRBG_BLOCK_W-1:0] dstate_dseq_rd_v;
+  wire                                      dstate_dseq_rd_double;
+  wire                                      dstate_init_done;
+  wire                                      dstate_stat_single;
+  wire                                      dstate_stat_double;
 
   // SEED FETCH
-  wire                              dseed_dseq_done_valid;
-  wire [        CM_DRBG_INST_W-1:0] dseed_dseq_done_instance;
-  wire                              dseed_dseq_done_ok;
-  wire [         CM_DRBG_BUF_W-1:0] dseed_dseq_done_buf;
-  wire [        CM_DRBG_SEED_W-1:0] dseed_dseq_seed;
-  wire                              dseed_dkat_req_valid;
-  wire                              dseed_dkat_req_gen;
-  wire [         CM_DRBG_NFUNC-1:0] dseed_flr_done;
-  wire                              dseed_idle;
-  wire                              dseed_stat_used;
-  wire                              dseed_stat_fail;
-  wire                              dseed_stat_late;
+  wire                                      dseed_dseq_done_valid;
+  wire [                CM_DRBG_INST_W-1:0] dseed_dseq_done_instance;
+  wire                                      dseed_dseq_done_ok;
+  wire [                 CM_DRBG_BUF_W-1:0] dseed_dseq_done_buf;
+  wire [                CM_DRBG_SEED_W-1:0] dseed_dseq_seed;
+  wire                                      dseed_dkat_req_valid;
+  wire                                      dseed_dkat_req_gen;
+  wire [                 CM_DRBG_NFUNC-1:0] dseed_flr_done;
+  wire                                      dseed_idle;
+  wire                                      dseed_stat_used;
+  wire                                      dseed_stat_fail;
+  wire                                      dseed_stat_late;
 
   // RESPONSE
-  wire                              drsp_dseq_free;
-  wire                              drsp_dcmd_ready;
-  wire                              drsp_dkat_valid;
-  wire [       CM_DRBG_BLOCK_W-1:0] drsp_dkat_data;
-  wire                              drsp_dkat_last;
-  wire [      CM_DRBG_STATUS_W-1:0] drsp_dkat_status;
-  wire                              drsp_stat_valid;
-  wire [      CM_DRBG_STATUS_W-1:0] drsp_stat_status;
-  wire                              drsp_stat_block;
-  wire [         CM_DRBG_NFUNC-1:0] drsp_flr_done;
-  wire                              drsp_idle;
+  wire                                      drsp_dseq_free;
+  wire                                      drsp_dcmd_ready;
+  wire                                      drsp_dkat_valid;
+  wire [               CM_DRBG_BLOCK_W-1:0] drsp_dkat_data;
+  wire                                      drsp_dkat_last;
+  wire [              CM_DRBG_STATUS_W-1:0] drsp_dkat_status;
+  wire                                      drsp_stat_valid;
+  wire [              CM_DRBG_STATUS_W-1:0] drsp_stat_status;
+  wire                                      drsp_stat_block;
+  wire [                 CM_DRBG_NFUNC-1:0] drsp_flr_done;
+  wire                                      drsp_idle;
 
   // SELF-TEST
-  wire                              dkat_dcmd_valid;
-  wire [       CM_DRBG_BLOCK_W-1:0] dkat_dcmd_data;
-  wire                              dkat_dcmd_sop;
-  wire                              dkat_dcmd_eop;
-  wire                              dkat_dseed_valid;
-  wire [       CM_DRBG_BLOCK_W-1:0] dkat_dseed_data;
-  wire                              dkat_dseed_last;
-  wire [     CM_DRBG_SEED_ST_W-1:0] dkat_dseed_status;
-  wire                              dkat_dseed_gen;
-  wire                              dkat_dseq_valid;
-  wire [         CM_DRBG_KEY_W-1:0] dkat_dseq_key;
-  wire [       CM_DRBG_BLOCK_W-1:0] dkat_dseq_block;
-  wire                              dkat_busy;
-  wire                              dkat_fail;
-  wire                              dkat_err_valid;
+  wire                                      dkat_dcmd_valid;
+  wire [               CM_DRBG_BLOCK_W-1:0] dkat_dcmd_data;
+  wire                                      dkat_dcmd_sop;
+  wire                                      dkat_dcmd_eop;
+  wire                                      dkat_dseed_valid;
+  wire [               CM_DRBG_BLOCK_W-1:0] dkat_dseed_data;
+  wire                                      dkat_dseed_last;
+  wire [             CM_DRBG_SEED_ST_W-1:0] dkat_dseed_status;
+  wire                                      dkat_dseed_gen;
+  wire                                      dkat_dseq_valid;
+  wire [                 CM_DRBG_KEY_W-1:0] dkat_dseq_key;
+  wire [               CM_DRBG_BLOCK_W-1:0] dkat_dseq_block;
+  wire                                      dkat_busy;
+  wire                                      dkat_fail;
+  wire                                      dkat_err_valid;
 
   // TOP
-  wire                              engine_idle;
-  reg  [         CM_DRBG_NFUNC-1:0] flr_done_q;
-  reg                               err_valid_q;
-  reg  [        CM_DRBG_INST_W-1:0] err_instance_q;
-  reg  [         CM_DRBG_ERR_W-1:0] err_cause_q;
+  wire                                      engine_idle;
+  reg  [                 CM_DRBG_NFUNC-1:0] flr_done_q;
+  reg                                       err_valid_q;
+  reg  [                CM_DRBG_INST_W-1:0] err_instance_q;
+  reg  [                 CM_DRBG_ERR_W-1:0] err_cause_q;
 
   // RESET
   cm_rst_sync u_rst_sync (
@@ -339,6 +340,7 @@ module cm_drbg (
       .dseq_drsp_tag           (dseq_drsp_tag),
       .dseq_drsp_last          (dseq_drsp_last),
       .dseq_drsp_status        (dseq_drsp_status),
+      .dseq_drsp_block         (dseq_drsp_block),
       .drsp_dseq_free          (drsp_dseq_free),
       .dkat_dseq_valid         (dkat_dseq_valid),
       .dseq_dkat_ready         (dseq_dkat_ready),
@@ -448,6 +450,7 @@ module cm_drbg (
       .dseq_drsp_tag     (dseq_drsp_tag),
       .dseq_drsp_last    (dseq_drsp_last),
       .dseq_drsp_status  (dseq_drsp_status),
+      .dseq_drsp_block   (dseq_drsp_block),
       .drsp_dseq_free    (drsp_dseq_free),
       .dcmd_drsp_valid   (dcmd_drsp_valid),
       .drsp_dcmd_ready   (drsp_dcmd_ready),
@@ -467,36 +470,36 @@ module cm_drbg (
 
   // SELF-TEST
   cm_dkat u_dkat (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .dstate_init_done (dstate_init_done),
-      .dcmd_kat_run     (dcmd_kat_run),
-      .engine_idle      (engine_idle),
-      .dkat_dcmd_valid  (dkat_dcmd_valid),
-      .dcmd_dkat_ready  (dcmd_dkat_ready),
-      .dkat_dcmd_data   (dkat_dcmd_data),
-      .dkat_dcmd_sop    (dkat_dcmd_sop),
-      .dkat_dcmd_eop    (dkat_dcmd_eop),
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .dstate_init_done    (dstate_init_done),
+      .dcmd_kat_run        (dcmd_kat_run),
+      .engine_idle         (engine_idle),
+      .dkat_dcmd_valid     (dkat_dcmd_valid),
+      .dcmd_dkat_ready     (dcmd_dkat_ready),
+      .dkat_dcmd_data      (dkat_dcmd_data),
+      .dkat_dcmd_sop       (dkat_dcmd_sop),
+      .dkat_dcmd_eop       (dkat_dcmd_eop),
       .dseed_dkat_req_valid(dseed_dkat_req_valid),
       .dseed_dkat_req_gen  (dseed_dkat_req_gen),
-      .dkat_dseed_valid (dkat_dseed_valid),
-      .dkat_dseed_data  (dkat_dseed_data),
-      .dkat_dseed_last  (dkat_dseed_last),
-      .dkat_dseed_status(dkat_dseed_status),
-      .dkat_dseed_gen   (dkat_dseed_gen),
-      .drsp_dkat_valid  (drsp_dkat_valid),
-      .drsp_dkat_data   (drsp_dkat_data),
-      .drsp_dkat_last   (drsp_dkat_last),
-      .drsp_dkat_status (drsp_dkat_status),
-      .dkat_dseq_valid  (dkat_dseq_valid),
-      .dseq_dkat_ready  (dseq_dkat_ready),
-      .dkat_dseq_key    (dkat_dseq_key),
-      .dkat_dseq_block  (dkat_dseq_block),
-      .dseq_dkat_valid  (dseq_dkat_valid),
-      .dseq_dkat_block  (dseq_dkat_block),
-      .dkat_busy        (dkat_busy),
-      .dkat_fail        (dkat_fail),
-      .dkat_err_valid   (dkat_err_valid)
+      .dkat_dseed_valid    (dkat_dseed_valid),
+      .dkat_dseed_data     (dkat_dseed_data),
+      .dkat_dseed_last     (dkat_dseed_last),
+      .dkat_dseed_status   (dkat_dseed_status),
+      .dkat_dseed_gen      (dkat_dseed_gen),
+      .drsp_dkat_valid     (drsp_dkat_valid),
+      .drsp_dkat_data      (drsp_dkat_data),
+      .drsp_dkat_last      (drsp_dkat_last),
+      .drsp_dkat_status    (drsp_dkat_status),
+      .dkat_dseq_valid     (dkat_dseq_valid),
+      .dseq_dkat_ready     (dseq_dkat_ready),
+      .dkat_dseq_key       (dkat_dseq_key),
+      .dkat_dseq_block     (dkat_dseq_block),
+      .dseq_dkat_valid     (dseq_dkat_valid),
+      .dseq_dkat_block     (dseq_dkat_block),
+      .dkat_busy           (dkat_busy),
+      .dkat_fail           (dkat_fail),
+      .dkat_err_valid      (dkat_err_valid)
   );
 
 endmodule

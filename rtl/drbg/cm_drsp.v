@@ -19,6 +19,7 @@ module cm_drsp (
     // SEQUENCER
     input  wire                         dseq_drsp_valid,
     input  wire [ `CM_DRBG_BLOCK_W-1:0] dseq_drsp_data,
+    input  wire                         dseq_drsp_block,
     input  wire [  `CM_DRBG_INST_W-1:0] dseq_drsp_instance,
     input  wire [   `CM_DRBG_TAG_W-1:0] dseq_drsp_tag,
     input  wire                         dseq_drsp_last,
@@ -109,6 +110,7 @@ module cm_drsp (
       .push_tag     (dseq_drsp_tag),
       .push_last    (dseq_drsp_last),
       .push_status  (dseq_drsp_status),
+      .push_block   (dseq_drsp_block),
       .pop          (fifo_pop),
       .empty        (fifo_empty),
       .head_data    (head_data),

@@ -14,6 +14,7 @@ module cm_drsp_fifo (
     input wire [   `CM_DRBG_TAG_W-1:0] push_tag,
     input wire                         push_last,
     input wire [`CM_DRBG_STATUS_W-1:0] push_status,
+    input wire                         push_block,
 
     // HEAD
     input  wire                         pop,
@@ -68,8 +69,6 @@ module cm_drsp_fifo (
   end
 
   // STORAGE
-  // A block of zero counts as no data, one chance in 2^128 for a real block.
-  wire push_block = (push_status == CM_DRBG_ST_OK) && (!push_last || (|push_data));
 
   always @(posedge clk) begin
     if (push) begin

@@ -66,6 +66,7 @@ module cm_dseq (
     output wire [   `CM_DRBG_TAG_W-1:0] dseq_drsp_tag,
     output wire                         dseq_drsp_last,
     output wire [`CM_DRBG_STATUS_W-1:0] dseq_drsp_status,
+    output wire                         dseq_drsp_block,
     input  wire                         drsp_dseq_free,
 
     // SELF-TEST
@@ -436,6 +437,7 @@ module cm_dseq (
       .dseq_drsp_tag          (dseq_drsp_tag),
       .dseq_drsp_last         (dseq_drsp_last),
       .dseq_drsp_status       (dseq_drsp_status),
+      .dseq_drsp_block        (dseq_drsp_block),
       .credit_back            (credit_back),
       .dseq_dcmd_done_valid   (dseq_dcmd_done_valid),
       .dseq_dcmd_done_instance(dseq_dcmd_done_instance),

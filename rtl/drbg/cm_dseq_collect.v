@@ -45,6 +45,7 @@ module cm_dseq_collect (
     output reg  [   `CM_DRBG_TAG_W-1:0] dseq_drsp_tag,
     output reg                          dseq_drsp_last,
     output reg  [`CM_DRBG_STATUS_W-1:0] dseq_drsp_status,
+    output reg                          dseq_drsp_block,
     output wire                         credit_back,
 
     // COMMAND END
@@ -106,6 +107,7 @@ module cm_dseq_collect (
       dseq_drsp_tag    <= out_tag;
       dseq_drsp_last   <= out_last;
       dseq_drsp_status <= out_status;
+      dseq_drsp_block  <= out_item != CM_DSEQ_IT_STATUS;
     end
     if (raw) begin
       dseq_dkat_block <= out_block;
