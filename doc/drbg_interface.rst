@@ -726,8 +726,7 @@ command that fails the format check is dropped without a response.
 Registers
 ^^^^^^^^^
 
-``reg_ready`` is tied high, so a request made while the unit is still in
-reset is lost. Event pulses are registered before they are counted, so a
+``reg_ready`` rises in the first cycle after the unit leaves reset. Event pulses are registered before they are counted, so a
 read taken in the second cycle after a pulse is the first to show it (the
 third cycle for FLRS). FLRS adds the number of ``flr_done`` bits that rose in
 one cycle.
@@ -801,10 +800,11 @@ the output.
      - out
      - 1, 2
      - the seed was taken by its Update, clear the buffer
-   * - ``dseq_drsp_valid``, ``_data``, ``_instance``, ``_tag``, ``_last``, ``_status``
+   * - ``dseq_drsp_valid``, ``_data``, ``_instance``, ``_tag``, ``_last``, ``_status``, ``_block``
      - out
-     - 1, 128, 6, 8, 1, 3
-     - one FIFO entry, always taken (a credit was held)
+     - 1, 128, 6, 8, 1, 3, 1
+     - one FIFO entry, always taken (a credit was held); ``block`` marks an
+       output block, as against a one-beat response
    * - ``drsp_dseq_free``
      - in
      - 1
@@ -1109,10 +1109,8 @@ two sides take turns. A refusal therefore waits for at most one response.
 
 ``drsp_stat_valid`` and ``drsp_stat_status`` pulse one cycle after a last
 beat is taken at the port, refusals and ABORTED beats included.
-``drsp_stat_block`` pulses one cycle after a taken beat with status OK that
-is either not the last of its response or carries data other than zero. A
-single-block generate whose block is zero is therefore not counted in
-BLOCKS, which happens with a chance of 2^-128. Self-test entries give no
+``drsp_stat_block`` pulses one cycle after a taken beat that carries an
+output block (``dseq_drsp_block``). Self-test entries give no
 statistics. ``drsp_idle`` is high when the FIFO and the output stage are
 empty, no response is partly sent and no refusal is offered.
 
