@@ -651,6 +651,31 @@ module tb_dseed;
     for (int i = 25; i <= 28; i++) ask(i);
     settle(3000);
     check(dones_ok == 8, $sformatf("%0d seeds, expected 8", dones_ok));
+    // FLR while the request waits in the output register
+    ready_pct = 0;
+    ask(15);
+    while (!(seed_req_valid && seed_req_instance == 15)) @(negedge clk);
+    flr(15);
+    ready_pct = 100;
+    settle(2000);
+    check(dones_ok == 8 && dones_failed == 3,
+          "end reported for a request cancelled before it was sent");
+    // FLR in the cycle the last beat is judged, and in the cycle after it
+    flr_at_last_beat(16, 0);
+    flr_at_last_beat(17, 1);
+    settle(2000);
+    check(dones_ok == 8 && dones_failed == 3, "end reported for a request cancelled by its FLR");
+  endtask
+
+  task automatic flr_at_last_beat(int f, int delay);
+    ready_pct = 100;
+    ask(f);
+    while (!(seed_rsp_valid && seed_rsp_ready && seed_rsp_last && seed_rsp_instance == f)) begin
+      @(negedge clk);
+    end
+    @(negedge clk);
+    repeat (delay) @(negedge clk);
+    flr(f);
   endtask
 
   // Requests of the self-test instance go to the self-test and its answers
