@@ -67,6 +67,7 @@ module tb_dseq;
   logic [    7:0] dseq_drsp_tag;
   logic           dseq_drsp_last;
   logic [    2:0] dseq_drsp_status;
+  logic           dseq_drsp_block;
   logic           drsp_dseq_free = 0;
   logic           dkat_dseq_valid = 0;
   logic           dseq_dkat_ready;
@@ -487,7 +488,8 @@ module tb_dseq;
         end else begin
           it = expect_q[i].pop_front();
           if (dseq_drsp_data !== it.data || dseq_drsp_last !== it.last ||
-              dseq_drsp_status !== it.status || dseq_drsp_tag !== cmds[i][0].tag)
+              dseq_drsp_status !== it.status || dseq_drsp_tag !== cmds[i][0].tag ||
+              dseq_drsp_block !== it.block)
             fail($sformatf(
                  "instance %0d: beat %h last %0d status %0d tag %h, expected %h %0d %0d %h",
                  i,
