@@ -1,0 +1,2 @@
++incdir+.
+cm_drbg_chk.sv
