@@ -271,7 +271,8 @@ package cm_drbg_model_pkg;
 
     // Nothing held, owed or on its way
     function bit quiet();
-      if (rsp_open || refusals.size() != 0) return 0;
+      if (rsp_open) return 0;
+      foreach (refusals[k]) if (!refusals[k].dropped) return 0;
       for (int f = 0; f < NF; f++)
         if (queue[f].size() != 0 || limbo[f].size() != 0 || req_out[f]) return 0;
       return 1;
@@ -846,6 +847,22 @@ package cm_drbg_model_pkg;
         refusals.delete(k);
         c.refuse_mask = 0;
         count(CM_DRBG_S_CMDS, 1, 0);
+      end
+    endfunction
+
+    // What is still owed, for a failed drain
+    function void dump();
+      foreach (refusals[k])
+        $display("  refusal owed: %s, statuses %b, may run %0b", refusals[k].describe(),
+                 refusals[k].refuse_mask, refusals[k].may_run);
+      for (int f = 0; f < NF; f++) begin
+        for (int k = 0; k < queue[f].size(); k++)
+          $display("  held: %s, resolved %0b status %s, seed wanted %0b asked %0b done %0b",
+                   queue[f][k].describe(), queue[f][k].resolved, status_name(queue[f][k].status),
+                   queue[f][k].wants_seed, queue[f][k].seed_asked, queue[f][k].seed_done);
+        for (int k = 0; k < limbo[f].size(); k++)
+          $display("  caught by an FLR: %s", limbo[f][k].describe());
+        if (req_out[f]) $display("  instance %0d: seed request outstanding since %0d", f, req_sent[f]);
       end
     endfunction
 

@@ -99,6 +99,7 @@ class Epoch:
         self.flr_ends = defaultdict(list)  # instance -> cycles flr_done fell
         self.requests = defaultdict(list)  # instance -> [(cycle, gen, seq)]
         self.answers = defaultdict(dict)  # instance -> seq -> answer
+        self.reset_after = False  # a reset ended the epoch
 
 
 class LogError(Exception):
@@ -137,6 +138,8 @@ def read_logs(port_log, seed_log):
     epochs = defaultdict(Epoch)
     for kind, (epoch, cycle), f in read_lines(port_log, PORT_KINDS):
         e = epochs[epoch]
+        if kind == "RESET" and epoch > 1:
+            epochs[epoch - 1].reset_after = True
         if kind == "C":
             e.commands.append(Command(cycle, int(f[3], 16), int(f[4]), int(f[5], 16)))
         elif kind == "R":
@@ -228,7 +231,7 @@ class Checker:
                 command.response = (first_cycle, open_beats)
                 responses.append(command)
             open_beats = []
-        if open_beats:
+        if open_beats and not epoch.reset_after:
             self.problem(f"epoch {number}: response at {open_beats[0][0]} never ended")
         self.responses += len(responses)
         return responses

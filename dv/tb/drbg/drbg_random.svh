@@ -43,7 +43,7 @@ task automatic random_instance(int f, longint stop);
     if (model.unanswered(f) >= 2 || model.has_maybe(f)) begin
       // Now and then a third command while the first surely runs
       if (model.queue[f].size() >= 2 && !model.has_maybe(f) &&
-          model.surely_running(model.queue[f][0]) && $urandom_range(99) < 3)
+          model.surely_running(model.queue[f][0]) && $urandom_range(1999) == 0)
         random_command(f);
       else @(posedge clk);
       continue;

@@ -22,6 +22,12 @@ task automatic send_shaped(int op, int inst6, int count, bit pr, bit has_str, in
   send_beats(data, sop, eop);
 endtask
 
+// A command sent once the instance holds fewer than two
+task automatic queue_cmd(int op, int inst, int count = 1, bit pr = 0, bit has_str = 0);
+  while (model.unanswered(inst) >= 2) @(posedge clk);
+  cmd(op, inst, count, pr, has_str);
+endtask
+
 // Every malformed form, sent to one instance
 task automatic every_malformed(int f);
   send_shaped(0, f, 1, 0, 0, 1);
@@ -201,7 +207,7 @@ task automatic test_pred_res();
     settle(6);
   end
   cmd(OP_RESEED, 6, 1, 0, 1);
-  for (int k = 0; k < 4; k++) cmd(OP_GEN, 6, 2, 0, 1);
+  for (int k = 0; k < 4; k++) queue_cmd(OP_GEN, 6, 2, 0, 1);
   settle(6);
 
   // Interval 1 and 0
@@ -221,7 +227,7 @@ task automatic test_pred_res();
   // The upper half of the interval counts
   drain();
   set_interval(48'h1_0000_0000);
-  for (int k = 0; k < 3; k++) cmd(OP_GEN, 6, 2, 0, 1);
+  for (int k = 0; k < 3; k++) queue_cmd(OP_GEN, 6, 2, 0, 1);
   settle(6);
   drain();
   set_interval(CM_DRBG_INTERVAL_RESET);
@@ -244,12 +250,13 @@ task automatic test_busy();
   cmd(OP_GEN, 7, 1);
   cmd(OP_RESEED, 7, 1, 0, 1);
   cmd(OP_UNINST, 7);
-  cmd(OP_INST, 7);
 
-  // The command port keeps taking other instances' commands
+  // The command port keeps taking other instances' commands, with three
+  // refusals queued of the four the queue holds
   cmd(OP_GEN, 8, 2);
   cmd(OP_GEN, 9, 2);
   rsp_hold = 0;
+  cmd(OP_INST, 7);
   settle(7);
   settle(8);
   settle(9);

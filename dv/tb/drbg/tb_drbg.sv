@@ -382,6 +382,9 @@ module tb_drbg;
     vif.cmd_valid <= 1'b0;
     vif.cmd_sop   <= 1'b0;
     vif.cmd_eop   <= 1'b0;
+
+    // The monitor has taken the close by the falling edge
+    @(negedge clk);
     cmd_lock = 0;
   endtask
 
@@ -425,6 +428,7 @@ module tb_drbg;
     while (!vif.reg_ready) @(posedge clk);
     vif.reg_valid <= 1'b0;
     vif.reg_write <= 1'b0;
+    @(negedge clk);
     reg_lock = 0;
   endtask
 
@@ -474,6 +478,7 @@ module tb_drbg;
     u_seed.flush = 1;
     while ((!model.quiet() || u_seed.busy()) && vif.cycle < start + budget) @(posedge clk);
     check(model.quiet(), $sformatf("model still owed responses after a %0d-cycle drain", budget));
+    if (!model.quiet()) model.dump();
     repeat (20) @(posedge clk);
     reg_read(CM_DRBG_R_STATUS, status);
     check(status[2], $sformatf("STATUS %h not idle with nothing owed", status));
