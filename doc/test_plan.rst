@@ -6,7 +6,8 @@ Every test is self-checking, runs on a fixed seed with a cycle watchdog and
 with the bound assertions of ``dv/checkers`` on, and is started with
 ``make test-<name>``. Expected values come from the top-level reference
 model, from SV models written from the specification, or from Python
-(SHA-256 from the cryptography package, health-test figures from SciPy).
+(SHA-256 and AES-256 from the cryptography package, health-test figures
+from SciPy).
 
 Unit testbenches
 ================
@@ -768,6 +769,203 @@ Two classes are set up so that their outcome is known exactly:
   function first and then lowest type, with an error of a function above 32
   in the PF's bit. GLB_ERR_SENT and GLB_ERR_OVF must rise by the same counts.
   The reference model gives each request's error type.
+
+CTR_DRBG engine
+===============
+
+The engine bench (``dv/tb/drbg``) drives every port of ``cm_drbg`` and
+judges it against a transaction model written from the engine's interface
+specification (``dv/models/cm_drbg_model.sv``). A port monitor samples each
+transfer and hands it to the model in a fixed order within the cycle: FLR
+edges, register writes, seed requests, seed beats, command beats, response
+beats and error events. The monitor also logs every command with its string,
+every response beat, every register write and every FLR edge, and the seed
+source logs every request and every answer with its 48 bytes. After the run
+``dv/scripts/drbg_check.py`` replays these logs through its own CTR_DRBG
+(SP 800-90A Rev. 1, section 10.2.1, AES-256 from Python's cryptography
+package, no derivation function) and recomputes every block of every
+generate. A missing log, a log without its closing line or a line it cannot
+parse fails the check, and so does a count of checked blocks below the
+minimum each test sets.
+
+Model
+-----
+
+The model keeps each instance's state (uninstantiated, ready or failed),
+its reseed counter, the commands it holds and the refusals still owed. At
+the close of a command it applies the checks of the specification in their
+order, and it runs the commands of an instance in the order taken as soon as
+what each depends on is known: the state left by the one before, and the
+answer to its seed request. From that it predicts the status, tag, instance
+and beat count of every response, the order of responses per instance, the
+statistics registers, INST_STATUS and the error events.
+
+Some outcomes depend on timing that the ports do not show. The model then
+accepts either outcome and settles it from what the port shows next:
+
+- A command that closes with two commands of its instance unanswered is
+  refused BUSY for certain only while the first surely runs (it waits for
+  its seed, or more than 33 of its blocks are undelivered). Otherwise it may
+  be taken or refused, and its first response settles which.
+- A command that closes within 16 cycles of an edge of ``flr_req`` may be
+  refused ABORTED or taken. Commands held at the rise may still be answered
+  if their first beat was presented within 16 cycles of it. After that only
+  the ABORTED beat of a started response may follow.
+- A seed answer that arrives within 16 cycles of the FLR of its instance
+  may be taken or dropped, so SEED_LATE, SEED_FAILS and SEEDS_USED are
+  checked as ranges. A single error may be counted by one to three state
+  reads.
+
+The model reads the specification as follows where it is silent. A reseed
+or generate of an uninstantiated instance, and every command of a failed
+instance but uninstantiate, is answered without a seed request. Beats after
+the fourth still count towards the beat count, so a command of five or six
+beats is BAD_COMMAND. The generation bit keeps flipping across an FLR. A
+double error is found by the first state read of a reseed or generate and
+counts ECC_DOUBLE once.
+
+The seed source (``dv/models/cm_drbg_seed_src.sv``) answers each request
+after a latency drawn within bounds, with OK, EMPTY, UNHEALTHY or RESET, no
+answer, an answer after the timeout, or an answer held until the instance's
+next request is out, by probability or by a plan per instance. It keeps
+``seed_req_ready`` low at random. An answer never ends within 4 cycles of
+the timeout, where either reading is right. An answer is never sent while a
+newer request of its instance carries the same generation bit, since that
+bit cannot tell the two apart.
+
+The data check pairs each response with the latest command of its instance
+field and tag, using a fresh tag per command. It replays each instance's
+responses in order, and each command that needs a seed takes the next
+request the instance sent after the command closed. The answer to that
+request must be OK, in time and of the same generation bit. An FLR ends the
+replay's state when ``flr_done`` falls and cancels every request sent
+before. Refused commands and commands an FLR ended carry no data, but the
+data beats delivered ahead of an ABORTED beat are checked.
+
+Port assertions
+---------------
+
+``dv/checkers/cm_drbg_chk.sv`` is bound to ``cm_drbg`` and checks that
+response and seed request beats stay stable until taken, that only the last
+beat of a response has a status other than OK, that beats of two responses
+never interleave, that ``reg_rvalid`` comes exactly one cycle after a read is
+taken, that ``cmd_ready`` and ``seed_rsp_ready`` are low in reset, and that
+``flr_done`` answers ``flr_req`` and falls in the cycle after it falls.
+``dv/checkers/drbg.f`` lists it with the units' own checkers. The bench
+itself checks that ``cmd_ready`` rises within 2,000 cycles and ``reg_ready``
+within four of the release of ``rst_n``, and that ``cmd_ready`` is never low
+for five cycles out of self-test while fewer than three refusals are owed.
+
+Every test runs on a fixed seed with a cycle watchdog, ends with the
+statistics, INST_STATUS of every instance and the settings read against the
+model once the engine is idle, and runs the data check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - drbg_commands
+     - each command with and without its string, on uninstantiated and
+       ready instances; OK, BUSY, NOT_INSTANTIATED, NO_ENTROPY, ABORTED,
+       FAILED (a double error) and BAD_COMMAND; every malformed form (bad
+       opcodes, instances 33 to 63, wrong beat counts, counts 0, 257 and
+       511, uninstantiate with a string), BAD_COMMAND ahead of ABORTED and
+       BUSY, dropped beats, ``cmd_sop`` on a later beat
+   * - drbg_back_to_back
+     - one instance with its next command always queued, generates with and
+       without additional input and reseeds, then the same with response
+       backpressure and gaps between command beats
+   * - drbg_pred_res
+     - prediction resistance with and without additional input; reseed
+       intervals of 2, 1 and 0, where the generate reseeds with the
+       additional input and goes on as if none was given; an interval in
+       the upper register half
+   * - drbg_busy
+     - two commands held behind output that waits and behind a seed that
+       does not come: every further command refused BUSY, INST_STATUS shows
+       two held, and the command port keeps taking other instances'
+       commands with three refusals queued
+   * - drbg_seed_late
+     - an answer after the timeout with the instance's next request out,
+       which the generation bit drops; a late answer with nothing
+       outstanding; both on instantiate, reseed and a prediction-resistance
+       generate, with another instance's request out
+   * - drbg_seed_fail
+     - EMPTY, UNHEALTHY, RESET and the timeout on a reseed, on a
+       prediction-resistance generate, on an instantiate over a ready
+       instance and on an interval-forced reseed; a zero timeout; the next
+       generate's data shows the state unchanged each time
+   * - drbg_ded
+     - two bits flipped in one code word of a row of the state store
+       memory: FAILED, error event cause 2, ECC_DOUBLE, INST_STATUS failed,
+       FAILED to every command until uninstantiate or FLR; one bit flipped:
+       the data unchanged and ECC_SINGLE counted
+   * - drbg_flr
+     - FLR in mid-output, with update blocks in the pipeline at five
+       distances from the close, with a seed outstanding, with its answer
+       arriving just after the rise, with a command waiting behind output
+       that is held up (the ABORTED beat), with a command closing during
+       the FLR, and of a failed instance; five other instances run
+       generates throughout and their data is checked
+   * - drbg_reset
+     - ``rst_n`` in traffic with a command and a register read held through
+       it: the command is taken in the first cycle ``cmd_ready`` is high and
+       the read returns the reset value; reset values of every register;
+       a second reset while idle and traffic after both
+   * - drbg_kat
+     - the self-test passes after reset (STATUS, ``kat_fail``, two seeds in
+       SEEDS_USED); a rerun through CTRL.KAT_RUN when idle passes and keeps
+       the instance states; a KAT_RUN write while a command is held is
+       ignored
+   * - drbg_kat_fail
+     - one bit of ``daes_dseq_block`` flipped for one cycle on the self-test's
+       first AES block: ``kat_fail``, error event cause 1 on instance 33,
+       every command refused FAILED and a malformed one BAD_COMMAND; a clean
+       rerun passes and commands work again
+   * - drbg_random_s1 to _s3
+     - 150,000 cycles with every instance issuing random commands, strings,
+       counts up to 256 and prediction resistance, malformed commands and
+       dropped beats, an occasional third command, seed failures, late and
+       held answers, two streams of FLRs, response and seed request
+       backpressure and register reads; at quiet points every 20,000 cycles
+       the registers are checked, the reseed interval and seed timeout
+       change and the self-test may rerun
+   * - drbg_throughput
+     - every instance keeps two 256-block generates held, no prediction
+       resistance or additional input, ``rsp_ready`` high: output bits per
+       cycle over 200,000 cycles, at least 121.6
+   * - drbg_single
+     - one instance alone the same way over 60,000 cycles, at least 112
+   * - drbg_latency
+     - with the engine idle and no reseed due, generates of 1, 4, 16 and
+       256 blocks with and without additional input: the last command beat
+       to the first response beat, at most 64 cycles
+   * - drbg_fair
+     - every instance keeps two generates of 1 to 16 blocks held for 80,000
+       cycles: the responses of other instances completed between two
+       responses of one, at most 33
+   * - drbg_flr_bound
+     - 60 FLRs of idle instances, in mid-output, with a seed outstanding
+       and with commands queued, with ``rsp_ready`` high: ``flr_req`` to
+       ``flr_done``, at most 64 cycles
+
+The bench checks the FLR bound in every test, from the rise of ``flr_req``
+or from the ABORTED beat when one is taken, wherever ``rsp_ready`` stayed
+high.
+
+Fairness is measured from the port. For each response of an instance the
+bench counts the responses of other instances whose last beat falls after
+the last beat of the instance's previous response and before the first beat
+of this one. The last beat of the previous response stands for the arrival
+of the next command at the head of its instance, since with two commands
+held the next one waits from then at the latest. Each response counted is
+one command start of another instance, so the count bounds the starts that
+went ahead of the waiting command, give or take the command already in the
+pipeline when the window opens.
+
+Settings change only at quiet points, so a reseed interval or seed timeout
+never changes while a command that reads it is held.
 
 Not covered yet
 ===============

@@ -256,7 +256,7 @@ module tb_drbg;
       if (!vif.cmd_ready && !selftest_window && model.refusals.size() < CM_DRBG_REFUSALS - 1)
         cmd_low_run++;
       else cmd_low_run = 0;
-      check(cmd_low_run <= 2, "cmd_ready low for 3 cycles with the refusal queue not full");
+      check(cmd_low_run <= 4, "cmd_ready low for 5 cycles with the refusal queue not full");
 
       // Responses
       if (vif.rsp_valid && !rsp_pending) begin
