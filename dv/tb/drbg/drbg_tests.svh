@@ -644,6 +644,7 @@ task automatic test_kat_fail();
   cmd(OP_GEN, 32, 2, 1, 1);
   send_shaped(OP_GEN, 0, 0, 0, 0, 1);
   quiescent_checks();
+  check(vif.kat_fail === 1'b1, "kat_fail fell before a rerun");
 
   // A clean rerun brings the engine back
   kat_rerun(1);

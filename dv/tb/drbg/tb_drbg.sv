@@ -267,8 +267,10 @@ module tb_drbg;
         int f;
         f = vif.rsp_instance;
         if (!model.rsp_open) rsp_first_cycle = now;
-        if (f < NF && vif.rsp_status == CM_DRBG_ST_ABORTED && vif.flr_req[f])
+        if (f < NF && vif.rsp_status == CM_DRBG_ST_ABORTED && vif.flr_req[f]) begin
           flr_bound_start[f] = now;
+          flr_ready_low[f]   = 0;
+        end
         model.rsp_beat(vif.rsp_instance, vif.rsp_tag, vif.rsp_last, vif.rsp_status,
                        vif.rsp_data, rsp_presented);
         $fwrite(port_fd, "R %0d %0d %0d %0d %0d %0d %h\n", epoch, now, vif.rsp_instance,
