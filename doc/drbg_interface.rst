@@ -844,3 +844,99 @@ Runs the sequence of section "Reset and self-test" after ``dstate_init_done``
 and on ``dcmd_kat_run``, drives ``dkat_busy`` while it runs, and compares
 every result with the constants of ``cm_drbg_kat.vh``. It gives
 ``dkat_fail`` and the error event of cause 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``dstate_init_done``
+     - in
+     - 1
+     - the state store has zeroed every row
+   * - ``dcmd_kat_run``, ``engine_idle``
+     - in
+     - 1, 1
+     - rerun request, taken only while the engine is idle and no run is
+       going on
+   * - ``dkat_busy``
+     - out
+     - 1
+     - high from reset, and from the cycle after a rerun request is taken,
+       until the run ends
+   * - ``dkat_fail``
+     - out
+     - 1
+     - verdict of the last run that ended
+   * - ``dkat_err_valid``
+     - out
+     - 1
+     - one-cycle pulse at the end of a failed run
+
+A run has these steps, each started when the previous one has ended. The
+test commands are for instance 33, and their tag is the step number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - sent
+     - seed answered
+     - expected
+   * - raw block
+     - FIPS 197 C.3 key and block on ``dkat_dseq``
+     - none
+     - the C.3 cipher block on ``dseq_dkat``
+   * - 0, instantiate
+     - opcode 1, string ``CM_DRBG_KAT_PERS``
+     - ``CM_DRBG_KAT_SEED1``
+     - one beat, OK and last
+   * - 1, generate
+     - opcode 3, count 2, no string
+     - none
+     - two beats ``CM_DRBG_KAT_GEN1``, OK, last on the second
+   * - 2, reseed
+     - opcode 2, string ``CM_DRBG_KAT_ADD1``
+     - ``CM_DRBG_KAT_SEED2``
+     - one beat, OK and last
+   * - 3, generate
+     - opcode 3, count 2, string ``CM_DRBG_KAT_ADD2``
+     - none
+     - two beats ``CM_DRBG_KAT_GEN2``, OK, last on the second
+
+The strings and seeds are byte patterns, and the generator of
+``cm_drbg_kat.vh`` computes the expected blocks with a CTR_DRBG of its own on
+Python's AES-256. The data of a beat without a block is not compared.
+
+The raw block is offered until ``dseq_dkat_ready`` takes it. Command beats
+follow the valid and ready rule of the command port. Responses on
+``drsp_dkat`` and raw results on ``dseq_dkat`` have no ready and are always
+taken. A response beat or a raw result that arrives while no step waits for
+it fails the run.
+
+``dseed_dkat_req_valid`` is a one-cycle pulse for each request, and
+``cm_dseed`` takes every answer beat. The answer starts in the cycle after
+the request and is three beats in consecutive cycles, with status OK, the
+request's generation bit and ``dkat_dseed_last`` on the third. Only the first
+request of the instantiate step and the first of the reseed step get a seed.
+Any other request, also one made while no run is going on, is answered with
+one EMPTY beat, and it fails a run in progress.
+
+In the first cycle with ``dkat_busy`` low after a run, ``dkat_fail`` shows
+the run's verdict and a failed run gives ``dkat_err_valid``. During a rerun
+``dkat_fail`` keeps the previous verdict. A run that has not ended 1,500 cycles after it
+started fails and ends. After reset these cycles count from the release of
+the reset, the state store zeroing included, so ``cmd_ready`` still rises
+within 2,000 cycles when a response never comes.
+
+The other units must keep to these rules for the self-test to pass:
+
+- ``cm_dcmd`` takes the test commands while ``dkat_fail`` is high, because a
+  rerun after a failed run would otherwise be refused FAILED and never pass.
+- ``cm_dseq`` never reseeds instance 33 for the reseed interval, because
+  the run expects exactly two seed requests (with RESEED_INTERVAL at zero
+  every generate would reseed).
+- ``cm_dcmd`` drops a test command that is still open when ``dkat_busy``
+  falls, which happens only when the time limit ends a run.
