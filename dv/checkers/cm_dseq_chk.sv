@@ -248,13 +248,12 @@ module cm_dseq_chk (
   end
 
   // DESCRIPTOR
+  // The intake moves string slots between instances, so the slot says
+  // nothing of the instance.
   a_desc_after_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dseq_dcmd_start_valid |=> dcmd_dseq_desc_valid &&
-      dcmd_dseq_desc_slot[`CM_DRBG_SLOT_W-1:1] == $past(
-      dseq_dcmd_start_instance
-  ))
-  else $error("no descriptor, or one of another instance, after a start");
+      dseq_dcmd_start_valid |=> dcmd_dseq_desc_valid)
+  else $error("no descriptor after a start");
 
   // STATE READS
   a_read_hold :

@@ -1,7 +1,7 @@
 // FAULT INJECTION
 // The state store memory, at the path the specification's State store
 // section gives for the simulation model of the SRAM macro
-`define DRBG_STATE_MEM u_dut.u_dstate.u_ram_lo.g_macro.u_macro.mem
+`define DRBG_STATE_MEM u_dut.u_dstate.g_ram[0].u_ram.g_macro_64x256.u_macro.mem
 
 // Bits 0 and 1 of a row lie in the row's first code word
 task automatic inject_double(int f);
