@@ -411,7 +411,9 @@ self-test ends, and ``cmd_ready`` rises within 2,000 cycles of the release of
 When the self-test fails, ``kat_fail`` rises and stays high, an error event
 with cause 1 and instance 33 is given, and every command that is not a
 BAD_COMMAND is refused FAILED. Writing 1 to CTRL.KAT_RUN reruns the self-test
-when the engine is idle (STATUS.IDLE), and is ignored otherwise. During a
+when the engine is idle (STATUS.IDLE), and is ignored otherwise. A read of
+STATUS taken in the cycle after a KAT_RUN write that starts a rerun already
+shows SELFTEST_BUSY. During a
 rerun ``cmd_ready`` and ``seed_rsp_ready`` are low and instance states are
 kept. A rerun that passes clears ``kat_fail``.
 

@@ -184,8 +184,9 @@ module cm_dcmd_regs (
 
   always @(*) begin
     read_value = 32'd0;
+    // A rerun written in the cycle before already reads as busy
     if (word == W_STATUS) begin
-      read_value[2:0] = {engine_idle, dkat_fail, dkat_busy};
+      read_value[2:0] = {engine_idle, dkat_fail, dkat_busy || (kat_run_q && engine_idle)};
     end
     if (word == W_INTERVAL_LO) begin
       read_value = interval_q[31:0];
