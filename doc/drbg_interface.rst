@@ -338,7 +338,16 @@ Ordering
   command starts when its instance is picked to run it.
 - Two commands of one instance are allowed, one running and one waiting. A
   third is refused BUSY, so a busy instance never holds up the command port
-  for the others. ``cmd_ready`` falls only during reset and self-test, while
+  for the others. A command is held from its check until the engine has
+  finished it: a generate when its last Update is written, any other
+  command when its one-beat response is issued. Seen from the ports, a
+  command ends no earlier than the cycle in which at most 32 of its response
+  beats remain to be taken, and no later than 32 cycles after its last beat
+  is taken. A command that closes inside that window may be refused BUSY or
+  taken.
+- The state of an instance is written when its command ends, so a change
+  made from outside to the state store (a test injecting an error) must wait
+  until STATUS.IDLE is high. ``cmd_ready`` falls only during reset and self-test, while
   a string beat is written behind a sequencer read of the string store, or
   when the refusal queue (four entries) is full. A command still being
   checked counts as a refusal for this purpose.
