@@ -341,7 +341,7 @@ Ordering
   for the others. A command is held from its check until the engine has
   finished it: a generate when its last Update is written, any other
   command when its one-beat response is issued. Seen from the ports, a
-  command ends no earlier than the cycle in which at most 32 of its response
+  command ends no earlier than the cycle in which at most 34 of its response
   beats remain to be taken, and no later than 32 cycles after its last beat
   is taken. A command that closes inside that window may be refused BUSY or
   taken.
