@@ -7,6 +7,9 @@ package cm_drbg_model_pkg;
   localparam int NF = CM_DRBG_NFUNC;
   localparam int EDGE = 16;  // cycles either side of an FLR edge where both readings hold
   localparam int FLR_SETTLE = 16;  // cycles from flr_req rising to the engine acting on it
+  localparam int END_EARLY = 34;  // response beats still to go when a command may have ended
+  localparam int END_LATE = 34;  // cycles after its last beat by which a command has ended
+  localparam int OUT_STAGE = 2;  // beats past the FIFO that an FLR no longer stops
 
   // SEED ANSWERS of the seed source
   localparam int ANS_OK = 0;
@@ -115,6 +118,8 @@ package cm_drbg_model_pkg;
     longint unsigned ctr[NF];
     cm_drbg_cmd queue[NF][$];  // taken or possibly taken, not yet answered, in order
     cm_drbg_cmd limbo[NF][$];  // caught by an FLR
+    longint answered_at[NF][$];  // last beats of commands that may still be held
+    int late_beats[NF];  // beats delivered from the output stage after an FLR took hold
     int ded_pending[NF];
     int single_pending[NF];
     int ded_early[NF];  // error events seen ahead of the failing command
@@ -191,6 +196,7 @@ package cm_drbg_model_pkg;
         ctr[f] = 0;
         queue[f].delete();
         limbo[f].delete();
+        answered_at[f].delete();
         ded_pending[f] = 0;
         single_pending[f] = 0;
         ded_early[f] = 0;
@@ -269,6 +275,14 @@ package cm_drbg_model_pkg;
       return queue[f].size();
     endfunction
 
+    // Commands the engine may still hold: those unanswered, and those
+    // answered too recently to be sure they have ended
+    function int held_max(int f);
+      while (answered_at[f].size() != 0 && answered_at[f][0] < now - END_LATE)
+        void'(answered_at[f].pop_front());
+      return queue[f].size() + answered_at[f].size();
+    endfunction
+
     // Nothing held, owed or on its way
     function bit quiet();
       if (rsp_open) return 0;
@@ -296,7 +310,7 @@ package cm_drbg_model_pkg;
       if (c.refuse_mask != 0 || !c.visited) return 0;
       if (c.wants_seed && !c.seed_done) return 1;
       if (c.resolved && c.status == CM_DRBG_ST_OK && c.op == CM_DRBG_OP_GEN &&
-          c.nbeats - c.delivered > CM_DRBG_FIFO_DEPTH + 1)
+          c.nbeats - c.delivered > END_EARLY)
         return 1;
       return 0;
     endfunction
@@ -323,8 +337,9 @@ package cm_drbg_model_pkg;
       if (in_flr[f] || (flr_fall[f] >= 0 && now <= flr_fall[f] + EDGE)) c.refuse_mask[CM_DRBG_ST_ABORTED] = 1;
 
       // BUSY: held counts at the port bound those inside the engine
-      if (queue[f].size() >= 2) begin
-        if (queue[f][0].refuse_mask == 0 && queue[f][1].refuse_mask == 0 && surely_running(
+      if (held_max(f) >= 2) begin
+        if (queue[f].size() >= 2 && queue[f][0].refuse_mask == 0 &&
+            queue[f][1].refuse_mask == 0 && surely_running(
                 queue[f][0]) && c.refuse_mask == 0) begin
           refuse(c, CM_DRBG_ST_BUSY);
           return;
@@ -541,6 +556,15 @@ package cm_drbg_model_pkg;
             break;
           end
       end
+      // A request already in the output register at the FLR still goes out
+      if (c == null && in_flr[f]) begin
+        req_out[f] = 1;
+        req_cancelled[f] = 1;
+        req_sent[f] = now;
+        req_gen[f] = gen;
+        req_cmd[f] = null;
+        return;
+      end
       check(c != null, $sformatf("instance %0d: seed request with no command wanting a seed", f));
       if (c == null) return;
       c.seed_asked = 1;
@@ -621,6 +645,8 @@ package cm_drbg_model_pkg;
     // FLR
     function void flr_req_rise(int f);
       in_flr[f] = 1;
+      late_beats[f] = 0;
+      answered_at[f].delete();
       flr_rise[f] = now;
       flr_fall[f] = -1;
 
@@ -737,9 +763,7 @@ package cm_drbg_model_pkg;
         end_response(c, status);
         return;
       end
-      if (c.in_limbo && presented > flr_rise[c.inst] + FLR_SETTLE)
-        check(0, $sformatf("%s: beat presented at %0d, %0d cycles into the FLR", c.describe(),
-                           presented, presented - flr_rise[c.inst]));
+      if (c.in_limbo && presented > flr_rise[c.inst] + FLR_SETTLE && cur_beats > 1) late_beat(c, presented);
 
       if (c.resolved && c.op == CM_DRBG_OP_GEN && c.status == CM_DRBG_ST_OK) begin
         check(status == CM_DRBG_ST_OK && last == (cur_beats == c.nbeats), $sformatf(
@@ -765,16 +789,22 @@ package cm_drbg_model_pkg;
       if (last || cur_beats > CM_DRBG_MAX_COUNT) end_response(c, status);
     endfunction
 
+    // Beats that were in the output stage when the FLR took hold still go out
+    function void late_beat(cm_drbg_cmd c, longint presented);
+      late_beats[c.inst]++;
+      check(late_beats[c.inst] <= OUT_STAGE, $sformatf(
+            "%s: beat presented at %0d, %0d cycles into the FLR, beyond the output stage",
+            c.describe(), presented, presented - flr_rise[c.inst]));
+    endfunction
+
     // The first command of the instance still owed a response
     function cm_drbg_cmd head_for(int f, int tag, longint presented);
       cm_drbg_cmd c;
       while (limbo[f].size() != 0) begin
         c = limbo[f][0];
-        check(presented <= flr_rise[f] + FLR_SETTLE, $sformatf(
-              "%s: response presented at %0d, %0d cycles into the FLR", c.describe(), presented,
-              presented - flr_rise[f]));
         if (c.tag == tag) begin
           settle_taken(c);
+          if (presented > flr_rise[f] + FLR_SETTLE) late_beat(c, presented);
           return c;
         end
         check(c.refuse_mask != 0 || !c.seed_asked, $sformatf(
@@ -817,6 +847,7 @@ package cm_drbg_model_pkg;
       check(queue[f].size() != 0 && queue[f][0] == c, $sformatf("%s: answered out of order",
                                                                  c.describe()));
       void'(queue[f].pop_front());
+      answered_at[f].push_back(now);
       advance(f);
     endfunction
 

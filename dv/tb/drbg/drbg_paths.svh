@@ -3,14 +3,18 @@
 // section gives for the simulation model of the SRAM macro
 `define DRBG_STATE_MEM u_dut.u_dstate.g_ram[0].u_ram.g_macro_64x256.u_macro.mem
 
-// Bits 0 and 1 of a row lie in the row's first code word
+// The row is written when its last command ends, at most 32 cycles after
+// the command's last beat, so the bench waits that long after settling.
+// Bits 0 and 1 of a row lie in the code word of V's low half.
 task automatic inject_double(int f);
+  repeat (40) @(posedge clk);
   `DRBG_STATE_MEM[f][0] = ~`DRBG_STATE_MEM[f][0];
   `DRBG_STATE_MEM[f][1] = ~`DRBG_STATE_MEM[f][1];
   model.inject_double(f);
 endtask
 
 task automatic inject_single(int f);
+  repeat (40) @(posedge clk);
   `DRBG_STATE_MEM[f][5] = ~`DRBG_STATE_MEM[f][5];
   model.inject_single(f);
 endtask

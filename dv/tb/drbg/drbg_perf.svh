@@ -5,7 +5,7 @@ bit keep_busy_on;
 // Two generates always held by the instance
 task automatic keep_busy(int f, int count_min, int count_max);
   while (keep_busy_on) begin
-    while (model.unanswered(f) >= 2 && keep_busy_on) @(posedge clk);
+    while ((model.unanswered(f) >= 2 || model.has_maybe(f)) && keep_busy_on) @(posedge clk);
     if (!keep_busy_on) break;
     cmd(OP_GEN, f, $urandom_range(count_max, count_min));
   end

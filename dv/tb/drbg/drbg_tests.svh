@@ -24,7 +24,7 @@ endtask
 
 // A command sent once the instance holds fewer than two
 task automatic queue_cmd(int op, int inst, int count = 1, bit pr = 0, bit has_str = 0);
-  while (model.unanswered(inst) >= 2) @(posedge clk);
+  while (model.held_max(inst) >= 2 || model.has_maybe(inst)) @(posedge clk);
   cmd(op, inst, count, pr, has_str);
 endtask
 
@@ -174,7 +174,7 @@ task automatic test_back_to_back();
     cmd_gap_pct   = pass ? 30 : 0;
     for (int k = 0; k < 50; k++) begin
       int pick = $urandom_range(99);
-      while (model.unanswered(5) >= 2) @(posedge clk);
+      while (model.unanswered(5) >= 2 || model.has_maybe(5)) @(posedge clk);
       if (pick < 60) cmd(OP_GEN, 5, $urandom_range(64, 1), 0, $urandom_range(1));
       else if (pick < 75) cmd(OP_GEN, 5, $urandom_range(256, 200), 0, $urandom_range(1));
       else if (pick < 90) cmd(OP_RESEED, 5, 1, 0, $urandom_range(1));
@@ -426,7 +426,7 @@ bit background_on;
 task automatic background(int f);
   cmd(OP_INST, f, 1, 0, 1);
   while (background_on) begin
-    while (model.unanswered(f) >= 2 && background_on) @(posedge clk);
+    while ((model.unanswered(f) >= 2 || model.has_maybe(f)) && background_on) @(posedge clk);
     if (!background_on) break;
     if ($urandom_range(9) == 0) cmd(OP_RESEED, f, 1, 0, $urandom_range(1));
     else cmd(OP_GEN, f, $urandom_range(64, 1), $urandom_range(9) == 0, $urandom_range(1));
