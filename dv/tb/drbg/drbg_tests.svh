@@ -620,6 +620,15 @@ task automatic test_kat();
   kat_rerun(1);
   cmd(OP_GEN, 0, 2);
   settle(0);
+
+  // The self-test instance never reseeds for the interval, even at zero
+  drain();
+  set_interval(0);
+  kat_rerun(1);
+  cmd(OP_GEN, 0, 2);
+  settle(0);
+  drain();
+  set_interval(CM_DRBG_INTERVAL_RESET);
 endtask
 
 task automatic test_kat_fail();
