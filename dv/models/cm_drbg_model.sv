@@ -136,6 +136,7 @@ package cm_drbg_model_pkg;
     int ans_beats[NF];
     bit gen_known[NF];
     bit last_gen[NF];
+    longint failed_at[NF];  // last request ended by a failure
 
     // FLR
     bit in_flr[NF];
@@ -206,6 +207,7 @@ package cm_drbg_model_pkg;
         req_cmd[f] = null;
         ans_beats[f] = 0;
         gen_known[f] = 0;
+        failed_at[f] = -1;
         in_flr[f] = 0;
         flr_rise[f] = -1;
         flr_fall[f] = -1;
@@ -617,6 +619,7 @@ package cm_drbg_model_pkg;
       if (status != CM_DRBG_SEED_OK) begin
         check(last, $sformatf("instance %0d: failed seed answer without last", f));
         count(CM_DRBG_S_SEED_FAILS, 1, 1);
+        failed_at[f] = now;
         seed_end(f, 0);
         return;
       end
@@ -637,6 +640,7 @@ package cm_drbg_model_pkg;
           if (now > flr_rise[f] + FLR_SETTLE) seed_end(f, 0);
         end else if (now > req_sent[f] + longint'(timeout)) begin
           count(CM_DRBG_S_SEED_FAILS, 1, 1);
+          failed_at[f] = now;
           seed_end(f, 0);
         end
       end
@@ -665,6 +669,10 @@ package cm_drbg_model_pkg;
       end
       queue[f].delete();
       if (req_out[f]) req_cancelled[f] = 1;
+
+      // A failure the engine has not reported yet is never counted
+      if (failed_at[f] >= 0 && now - failed_at[f] <= FLR_SETTLE) count(CM_DRBG_S_SEED_FAILS, -1, 0);
+      failed_at[f] = -1;
       state[f] = CM_DRBG_IS_UNINST;
       ctr[f] = 0;
     endfunction
