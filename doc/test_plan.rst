@@ -803,18 +803,21 @@ statistics registers, INST_STATUS and the error events.
 Some outcomes depend on timing that the ports do not show. The model then
 accepts either outcome and settles it from what the port shows next:
 
-- A command that closes with two commands of its instance unanswered is
-  refused BUSY for certain only while the first surely runs (it waits for
-  its seed, or more than 33 of its blocks are undelivered). Otherwise it may
-  be taken or refused, and its first response settles which.
+- A command may stay held until 32 cycles after its last beat, and may end
+  once 34 of its beats remain. A command that closes with two of its
+  instance unanswered, or answered within the last 34 cycles, is refused
+  BUSY for certain only while the first surely runs (it waits for its seed,
+  or more than 34 of its blocks are undelivered). Otherwise it may be taken
+  or refused, and its first response settles which.
 - A command that closes within 16 cycles of an edge of ``flr_req`` may be
   refused ABORTED or taken. Commands held at the rise may still be answered
   if their first beat was presented within 16 cycles of it. After that only
-  the ABORTED beat of a started response may follow.
+  the two beats of the output stage and the ABORTED beat of a started
+  response may follow.
 - A seed answer that arrives within 16 cycles of the FLR of its instance
-  may be taken or dropped, so SEED_LATE, SEED_FAILS and SEEDS_USED are
-  checked as ranges. A single error may be counted by one to three state
-  reads.
+  may be taken or dropped, and a failure within 16 cycles before the FLR
+  may go uncounted, so SEED_LATE, SEED_FAILS and SEEDS_USED are checked as
+  ranges. A single error may be counted by one to three state reads.
 
 The model reads the specification as follows where it is silent. A reseed
 or generate of an uninstantiated instance, and every command of a failed
@@ -898,7 +901,7 @@ model once the engine is idle, and runs the data check.
        generate's data shows the state unchanged each time
    * - drbg_ded
      - two bits flipped in one code word of a row of the state store
-       memory: FAILED, error event cause 2, ECC_DOUBLE, INST_STATUS failed,
+       memory, 40 cycles after the row's last command answered: FAILED, error event cause 2, ECC_DOUBLE, INST_STATUS failed,
        FAILED to every command until uninstantiate or FLR; one bit flipped:
        the data unchanged and ECC_SINGLE counted
    * - drbg_flr
@@ -917,7 +920,7 @@ model once the engine is idle, and runs the data check.
      - the self-test passes after reset (STATUS, ``kat_fail``, two seeds in
        SEEDS_USED); a rerun through CTRL.KAT_RUN when idle passes and keeps
        the instance states; a KAT_RUN write while a command is held is
-       ignored
+       ignored; a rerun with a reseed interval of zero passes
    * - drbg_kat_fail
      - one bit of ``daes_dseq_block`` flipped for one cycle on the self-test's
        first AES block: ``kat_fail``, error event cause 1 on instance 33,
