@@ -413,7 +413,8 @@ all rows, and then the self-test runs through the real datapath:
    input, generate of 2 blocks with additional input.
 
 Every response must be OK and every output block must equal its stored
-constant. ``cmd_ready`` and ``seed_rsp_ready`` stay low from reset until the
+constant. The reseed interval never applies to instance 33, so a rerun
+passes whatever RESEED_INTERVAL holds. ``cmd_ready`` and ``seed_rsp_ready`` stay low from reset until the
 self-test ends, and ``cmd_ready`` rises within 2,000 cycles of the release of
 ``rst_n``. ``reg_ready`` rises within four cycles of the release of ``rst_n``.
 

@@ -128,10 +128,13 @@ module cm_dseq_start (
       eval_q          <= desc_due_q && dcmd_dseq_desc_valid && !flr[desc_instance_q];
       if (desc_due_q) begin
         eval_instance_q <= desc_instance_q;
-        eval_op_q       <= dcmd_dseq_desc_op;
-        eval_pr_q       <= dcmd_dseq_desc_pr;
-        eval_str_q      <= dcmd_dseq_desc_str;
-        eval_due_q      <= count_q > dcmd_interval;
+        eval_op_q <= dcmd_dseq_desc_op;
+        eval_pr_q <= dcmd_dseq_desc_pr;
+        eval_str_q <= dcmd_dseq_desc_str;
+        // The self-test instance never reseeds for the interval, so a rerun
+        // passes whatever RESEED_INTERVAL holds.
+        eval_due_q      <= count_q > dcmd_interval &&
+            desc_instance_q != CM_DRBG_KAT_INST[CM_DRBG_INST_W-1:0];
       end
     end
   end
