@@ -296,6 +296,15 @@ The reseed interval is compared when the generate starts, so a write of
 RESEED_INTERVAL affects the generates that start after it. A generate that
 gets NO_ENTROPY leaves the state unchanged and gives no data.
 
+The state store is read once for each pass that starts from the stored
+state: once by a reseed, once by a generate without additional input and no
+reseed due, and twice by any other generate. An instantiate reads no state,
+so a double error in its row is never seen by it. A command for an
+uninstantiated or failed instance that would fail anyway sends no seed
+request. When the seed source cannot keep up (for example prediction
+resistance on every generate of every instance), commands that need a seed
+answer NO_ENTROPY.
+
 An instantiate of a ready instance starts a fresh instance. A NO_ENTROPY
 answer to it leaves the old state in place. A failed instance answers
 FAILED to instantiate, reseed and generate, and only uninstantiate or an FLR
@@ -307,7 +316,8 @@ Command checks
 A beat taken with no command open starts a command if ``cmd_sop`` is high,
 and is dropped without response (counted in DROPPED_BEATS) if it is low. Every
 later beat belongs to the open command until a beat with ``cmd_eop`` closes it.
-``cmd_sop`` is ignored on those beats. Beats after the fourth are dropped. When
+``cmd_sop`` is ignored on those beats. Beats after the fourth are dropped
+without counting in DROPPED_BEATS, and the command is a BAD_COMMAND. When
 a command closes, it is checked in this order and the first rule that applies
 gives its outcome:
 
@@ -337,20 +347,26 @@ Ordering
   its instance starts within 33 command starts of other instances. A
   command starts when its instance is picked to run it.
 - Two commands of one instance are allowed, one running and one waiting. A
-  third is refused BUSY, so a busy instance never holds up the command port
-  for the others. A command is held from its check until the engine has
-  finished it: a generate when its last Update is written, any other
-  command when its one-beat response is issued. Seen from the ports, a
-  command ends no earlier than the cycle in which at most 34 of its response
-  beats remain to be taken, and no later than 32 cycles after its last beat
-  is taken. A command that closes inside that window may be refused BUSY or
-  taken.
+  third is refused BUSY, so a busy instance does not hold up the command
+  port for the others. A command is held from its check until the engine has
+  finished it: a generate that gives data when its last Update is written,
+  any other command when its one-beat response is issued. Seen from the
+  ports, a command ends no earlier than the cycle in which at most 34 of its
+  response beats remain to be taken, and no later than 32 cycles after its
+  last beat is taken. A command that closes inside that window may be
+  refused BUSY or taken.
 - The state of an instance is written when its command ends, so a change
   made from outside to the state store (a test injecting an error) must wait
-  until STATUS.IDLE is high. ``cmd_ready`` falls only during reset and self-test, while
-  a string beat is written behind a sequencer read of the string store, or
-  when the refusal queue (four entries) is full. A command still being
-  checked counts as a refusal for this purpose.
+  until STATUS.IDLE is high.
+- ``cmd_ready`` falls only during reset and self-test, while a string beat
+  is written behind a sequencer read of the string store, or when the
+  refusal queue (four entries) is full. A command still being checked
+  counts as a refusal for this purpose. Refusals leave only at response
+  boundaries, taking turns with responses from the FIFO, so a stream of
+  refusals can hold the command port for as long as four responses take.
+- The first beat of a generate without additional input, with the engine
+  idle and no reseed due, leaves within 64 cycles of the command's last
+  beat.
 
 Seeds
 =====
@@ -386,10 +402,16 @@ The host raises ``flr_req[f]`` and holds it until the engine raises
 ``flr_req[f]`` rises until ``flr_done[f]`` falls. An FLR of f:
 
 - drops f's commands that have not started, without responses;
-- ends f's running command. If its response has started on the port, one
-  beat with ``rsp_last`` high and status ABORTED (data zero) ends it.
-  Otherwise the command ends with no response;
+- ends f's running command without a response of its own;
 - discards f's output blocks in the pipeline and in the output FIFO;
+- ends a response of f that has started but not finished on the port with
+  one beat with ``rsp_last`` high and status ABORTED (data zero). A response
+  has started when a beat of it other than the last has entered the output
+  stage of two beats behind the port, and it has finished when its last beat
+  has. Beats of f already in that stage, at most two, are still delivered
+  after ``flr_req[f]`` rises, so the port shows at most two more beats of the
+  response and then the ABORTED beat, and a one-beat response in the stage
+  is delivered with no ABORTED beat after it;
 - cancels f's seed request (its answer is then late) and clears any seed
   buffer held for f;
 - zeroes f's state and leaves f uninstantiated (also from failed).
@@ -864,8 +886,9 @@ written, and an uninstantiate answers OK after its zero write.
 
 Port behaviour that the other units rely on:
 
-- Strings are read with ``dseq_dcmd_str_slot`` = ``{instance, which}``,
-  where ``which`` is bit 0 of ``dcmd_dseq_desc_slot``.
+- Strings are read with ``dseq_dcmd_str_slot`` = ``dcmd_dseq_desc_slot``,
+  the whole slot of the descriptor, because the intake moves slots between
+  instances.
 - ``dseq_dseed_sel`` stays on the seed's buffer for the whole load, and
   ``dseed_dseq_seed`` must follow it in the same cycle. The seed is 384 bits
   with its first beat in bits 383:256, like a string.
@@ -1004,7 +1027,8 @@ and V together with ``dstate_dseq_rd_double``, and counts only as a double
 error even when other words had single errors.
 
 A testbench injects errors by flipping bits of the macro models at
-``<instance>.g_ram[r].u_ram.g_macro_64x256.u_macro.mem[row]``. Nothing in
+``<instance>.g_ram[m].u_ram.g_macro_64x256.u_macro.mem[row]``, where m is the
+RAM (0 or 1) and the row is the instance. Nothing in
 the design itself can corrupt a row.
 
 Seed fetch (cm_dseed)
