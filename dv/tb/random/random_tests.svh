@@ -193,6 +193,17 @@ task automatic start_ring(int f);
   join_none
 endtask
 
+// Software writes 0 and then 1 to restart a shut-down ring, once its driver
+// loop has ended
+task automatic restart_ring(int f);
+  ring[f].running = 0;
+  repeat (host.grace + ring[f].gap_max) @(posedge clk);
+  ring[f].disable_ring();
+  repeat (200) @(posedge clk);
+  start_ring(f);
+  ring_restarts++;
+endtask
+
 // A ring shut down by translation faults is enabled again once its status
 // write-back has arrived
 task automatic ring_life(int f);
@@ -201,12 +212,7 @@ task automatic ring_life(int f);
     @(posedge clk);
     if (ring_hold[f] || !host.ring[f].status_wb_seen) continue;
     ring_busy[f] = 1;
-    ring[f].running = 0;
-    repeat (host.grace + ring[f].gap_max) @(posedge clk);
-    ring[f].disable_ring();
-    repeat (200) @(posedge clk);
-    start_ring(f);
-    ring_restarts++;
+    restart_ring(f);
     ring_busy[f] = 0;
   end
 endtask
@@ -233,13 +239,13 @@ function automatic bit answer_forced(int f);
   return 0;
 endfunction
 
-// The first ring VF with ATS in the given state, from a random start. A VF
-// still owed a forced answer keeps ATS on, or the answer may never be given.
-function automatic int ring_vf_with_ats(bit on, bit keep_forced = 0);
+// The first ring VF with ATS in the given state, from a random start,
+// passing over VFs still owed a forced answer if asked to
+function automatic int ring_vf_with_ats(bit on, bit skip_forced = 0);
   int start = $urandom_range(ring_vfs.size() - 1);
   for (int i = 0; i < ring_vfs.size(); i++) begin
     int f = ring_vfs[(start+i)%ring_vfs.size()];
-    if (vif.ats_en[f] == on && !ring_hold[f] && !(keep_forced && answer_forced(f))) return f;
+    if (vif.ats_en[f] == on && !ring_hold[f] && !(skip_forced && answer_forced(f))) return f;
   end
   return -1;
 endfunction
@@ -496,13 +502,54 @@ function automatic bit [CM_ECC_W-1:0] error_mask(int bits);
   return mask;
 endfunction
 
+function automatic bit is_ring_vf(int f);
+  foreach (ring_vfs[i]) if (ring_vfs[i] == f) return 1;
+  return 0;
+endfunction
+
+// Only the PF, the reading VFs and the ring VFs are ever active, and the
+// rings keep the default weight
+function automatic int draw_weight(int f);
+  if (is_ring_vf(f)) return CM_WEIGHT_DEF;
+  if (f == 0) return reader_weight[0];
+  foreach (reader_vfs[i]) if (reader_vfs[i] == f) return reader_weight[f];
+  return 0;
+endfunction
+
+// Cycles within which function f, made eligible with no deficit at the given
+// weight, must get its first digest. It needs a few quantum steps to cover a
+// block. Until then every other function spends at most the deficit it may
+// hold (below one grant plus one quantum) and what it earns in those steps,
+// and one digest may already be picked. Digests come at the rate of the
+// sources' windows, with one window more per source for those under way and
+// one window of the slowest source for hashing and the pool write.
+function automatic longint refill_window(int f, int weight);
+  int quantum = CM_QUANTUM_UNIT * weight;
+  int steps = (CM_BLOCK_BYTES + quantum - 1) / quantum;
+  int digests = 2 + CM_NSRC;
+  real rate = 0.0;
+  int slowest = 100;
+  for (int g = 0; g < CM_NFUNC; g++) begin
+    int grant = is_ring_vf(g) ? 2 * CM_BLOCK_BYTES : CM_BLOCK_BYTES;
+    int earned = CM_QUANTUM_UNIT * draw_weight(g) * (steps + 1);
+    if (g == f || draw_weight(g) == 0) continue;
+    digests += (grant + earned - 1) / CM_BLOCK_BYTES;
+  end
+  for (int s = 0; s < CM_NSRC; s++) begin
+    rate += source_pct[s] / (100.0 * CM_WINDOW_SAMPLES);
+    if (source_pct[s] < slowest) slowest = source_pct[s];
+  end
+  return longint'(digests / rate) + 100 * CM_WINDOW_SAMPLES / slowest;
+endfunction
+
 // Polled on both clock edges, because the design may fetch the word in the
 // cycle after the refill commits. A constant bank index is needed for the
 // path, hence the polling rather than a wait on the word.
-task automatic flip_on_refill(int f, int trigger_word, int word, bit [CM_ECC_W-1:0] mask);
+task automatic flip_on_refill(int f, int trigger_word, int word, bit [CM_ECC_W-1:0] mask,
+                              longint window);
   int bank = f / CM_BANK_FUNCS;
   bit [CM_ECC_W-1:0] old_word = pool_peek(bank, pool_addr(f, trigger_word));
-  for (int i = 0; i < 12000; i++) begin
+  for (longint i = 0; i < 2 * window; i++) begin
     @(clk);
     if (pool_peek(bank, pool_addr(f, trigger_word)) !== old_word) begin
       pool_flip(bank, pool_addr(f, word), mask);
@@ -511,6 +558,7 @@ task automatic flip_on_refill(int f, int trigger_word, int word, bit [CM_ECC_W-1
     end
   end
   flip_cycle = -1;
+  $display("%s: no refill of VF %0d in %0d cycles", test_name, f, window);
 endtask
 
 task automatic own_read(int f, int len, output cm_req r);
@@ -551,7 +599,7 @@ task automatic pool_ecc();
   base = delivered_words(f);
   flip_cycle = 0;
   fork
-    flip_on_refill(f, 7, 5, ded_mask);
+    flip_on_refill(f, 7, 5, ded_mask, refill_window(f, CM_WEIGHT_MAX));
   join_none
   repeat (2) @(posedge clk);
 
@@ -633,9 +681,11 @@ endtask
 // A ring VF's pool is zeroized with bus mastering off, so that the ring's
 // next grant is words 0 to 15. One of them gets a double error once the pool
 // holds all 16, and bus mastering returns. A VF with ATS off is preferred,
-// because a translation fault can shut the ring down and add discards.
+// because a translation fault can shut the ring down and add discards. A VF
+// owed a forced answer is passed over, because that answer is a fault and
+// often the second in a row.
 task automatic ring_entry_ded();
-  int f = ring_vf_with_ats(0);
+  int f = ring_vf_with_ats(0, 1);
   int word = $urandom_range(15);
   int key;
   bit exact = f >= 0;
@@ -648,7 +698,7 @@ task automatic ring_entry_ded();
   longint entries_before;
   longint start;
   int seen_before;
-  if (f < 0) f = ring_vf_with_ats(1);
+  if (f < 0) f = ring_vf_with_ats(1, 1);
   if (f < 0) return;
   ring_hold[f] = 1;
   while (ring_busy[f]) @(posedge clk);
@@ -679,9 +729,19 @@ task automatic ring_entry_ded();
   entries_before = host.ring[f].entries;
   vif.bus_master_en[f] = 1'b1;
 
-  // The discarded entry is followed by a fresh grant
+  // The discarded entry is followed by a fresh grant. A random translation
+  // fault may still shut the ring down, and the restart counts its entries
+  // from 0.
   start = vif.cycle;
-  while (host.ring[f].entries < entries_before + 1 && vif.cycle < start + 30000) @(posedge clk);
+  while (host.ring[f].entries < entries_before + 1 && vif.cycle < start + 30000) begin
+    @(posedge clk);
+    if (!host.ring[f].status_wb_seen) continue;
+    $display("%s: VF %0d ring shut down with cause %0d while held, restarted", test_name, f,
+             host.ring[f].cause);
+    restart_ring(f);
+    entries_before = 0;
+    start = vif.cycle;
+  end
   check(host.ring[f].entries > entries_before, $sformatf(
         "VF %0d: no ring entry in %0d cycles after a double error in word %0d", f,
         vif.cycle - start, word));
@@ -1074,7 +1134,8 @@ task automatic ats_set(int f, bit on);
   repeat (agent.grace + 100) @(posedge clk);
 endtask
 
-// One ring VF loses ATS and one gains it, so that both edges are seen
+// One ring VF loses ATS and one gains it, so that both edges are seen. A VF
+// still owed a forced answer keeps ATS on, or the answer may never be given.
 task automatic ats_toggle();
   int f = ring_vf_with_ats(1, 1);
   if (f >= 0) ats_set(f, 0);
