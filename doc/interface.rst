@@ -866,7 +866,9 @@ passes and is reported once as an uncorrectable internal error of the PF.
 A rerun first lets windows already in a context finish and deliver, and
 CND_STATUS reads test running, with bit 3 clear, from the cycle after the
 CND_CTRL write, so the digests of the drained windows reach the pools while
-bit 3 reads 0. KAT_PASS and KAT_FAIL keep
+bit 3 reads 0. Bit 19 of the entropy-read header stays 1 until the last
+drained digest has left the conditioner, and reads 0 from then until the
+test passes. KAT_PASS and KAT_FAIL keep
 the last result until the next test starts. A KAT_RUN write while a test
 runs is ignored. CND_DIGESTS and CND_QDROPS count one cycle after their
 event. SRC_DROPS and SRC_QUARS also count one cycle after their event, and
@@ -1455,7 +1457,7 @@ Conditioner to pool manager
 
 ``cnd_pool_valid``, ``pool_cnd_ready``, ``cnd_pool_digest[255:0]`` (word i in
 bits 32i+31:32i, in delivery byte order) and ``cnd_pool_src[1:0]``.
-``cnd_kat_ok`` is CND_STATUS bit 3, and
+``cnd_kat_ok`` is bit 19 of the entropy-read header, and
 ``cnd_ctl_kat_fail`` pulses once per failed known-answer test.
 
 RX decode to held-read tracker

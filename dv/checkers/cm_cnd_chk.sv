@@ -11,6 +11,7 @@ module cm_cnd_chk (
     input logic [255:0] cnd_pool_digest,
     input logic [  1:0] cnd_pool_src,
     input logic         kat_pass,
+    input logic         enabled,
     input logic         cnd_kat_ok
 );
 
@@ -47,8 +48,12 @@ module cm_cnd_chk (
   else $error("cm_cnd offered a digest without a passed known-answer test");
 
   a_take_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) (cnd_sfe_blk_take != 4'b0000) |-> cnd_kat_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) (cnd_sfe_blk_take != 4'b0000) |-> enabled)
   else $error("cm_cnd took a block while disabled");
+
+  a_offer_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) cnd_pool_valid |-> cnd_kat_ok)
+  else $error("cm_cnd offered a digest with the delivering flag low");
 
 endmodule
 
@@ -64,5 +69,6 @@ bind cm_cnd cm_cnd_chk u_cm_cnd_chk (
     .cnd_pool_digest  (cnd_pool_digest),
     .cnd_pool_src     (cnd_pool_src),
     .kat_pass         (kat_pass_q),
+    .enabled          (enabled),
     .cnd_kat_ok       (cnd_kat_ok)
 );

@@ -276,7 +276,9 @@ module cm_cnd (
     end
   end
 
-  assign cnd_kat_ok       = enabled;
+  // The header flag stays high through a rerun's drain, because the drained
+  // windows still deliver. CND_STATUS bit 3 falls at the CND_CTRL write.
+  assign cnd_kat_ok       = kat_pass_q;
   assign cnd_ctl_kat_fail = kat_fail_pulse_q;
 
   // DIGEST OUTPUT
