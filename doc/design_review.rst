@@ -386,3 +386,27 @@ translation cache were joined to the block.
        counts and the sent-record counts of the error queue count one cycle
        after their event.
      - ``make synth``, ``make synth-unit`` for every unit, ``make pnr``
+
+After the release
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 30 15
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - A known-answer rerun written while finished windows wait in the
+       conditioner lets them deliver first, but bit 19 of the entropy-read
+       header read 0 from the CND_CTRL write on. Completions built during
+       the drain said the conditioner was not delivering while the drained
+       digests still reached the pools.
+     - minor
+     - Bit 19 follows the last test's result until the drain ends and the
+       new test starts. CND_STATUS bit 3 still falls at the write.
+     - named_kat_drain, and the conditioner checker asserts the flag while
+       a digest is offered

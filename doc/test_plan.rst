@@ -112,6 +112,13 @@ Top level
        the write on RX takes its words at once or gets the reset flag, a
        read behind it gets no word the zeroize destroyed, and at least one
        read gets the reset flag
+   * - named_kat_drain
+     - a known-answer rerun written while finished windows wait in the
+       conditioner, held for 2,000 cycles with no function active and then
+       released by one VF's 2-DW reads: header bit 19 of 1-DW reads sent
+       every 5 to 20 cycles reads 1 up to the release, falls once while the
+       test runs and reads 1 once CND_STATUS shows the pass, and CND_DIGESTS
+       shows drained digests reaching a pool before the pass
 
 A VF's weighted share is the number of bytes delivered to all VFs in the
 window, times the VF's weight, over the sum of the weights of the VFs that

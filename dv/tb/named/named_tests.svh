@@ -1223,3 +1223,138 @@ task automatic test_zeroize_take();
   foreach (meet_counts[k]) $display("zeroize_take: %0d reads with outcome %s", meet_counts[k], k);
   check(meet_counts.exists("R"), "no read in the sweep completed with the reset flag");
 endtask
+
+// KNOWN-ANSWER RERUN WITH A HELD DRAIN
+// With no function active the pool manager takes no digest, so finished
+// windows wait in the conditioner. A rerun written then must drain them
+// first, and header bit 19 must read 1 until they have left, 0 while the
+// test runs and 1 again once CND_STATUS shows the pass.
+bit kat_polling;
+cm_req kat_polls[$];
+
+task automatic header_polls(int f);
+  cm_req r;
+  while (kat_polling) begin
+    window_read(f, 1, r);
+    watch(r);
+    kat_polls.push_back(r);
+    repeat ($urandom_range(20, 5)) @(posedge clk);
+  end
+endtask
+
+task automatic read_drops(output longint drops);
+  bit [31:0] value;
+  drops = 0;
+  for (int s = 0; s < CM_NSRC; s++) begin
+    read_reg(0, CM_SRC_STATS + 16'(16 * s) + CM_SRC_DROPS, value);
+    drops += value;
+  end
+endtask
+
+task automatic test_kat_drain();
+  cm_req status;
+  bit [31:0] value;
+  bit [31:0] held;
+  bit [31:0] digests;
+  bit [31:0] drained = 0;
+  longint drops_before;
+  longint drops_after;
+  longint released;
+  longint pass_arrival = 0;
+  longint pass_done = 0;
+  int held_polls = 0;
+  int held_low = 0;
+  int test_polls = 0;
+  int test_low = 0;
+  int rose_again = 0;
+  int after_polls = 0;
+  int after_low = 0;
+  bit busy_before = 1;
+  set_sideband(1, 4, 16'h0600, 16'h0001, 16'h0001);
+  start_env();
+  apply_reset(20);
+  wait_healthy(SRC_ALL, 20000);
+
+  // The conditioner backs up: no digest is taken and the sources drop windows
+  repeat (3000) @(posedge clk);
+  read_reg(0, CM_CND_DIGESTS, held);
+  read_drops(drops_before);
+  repeat (3000) @(posedge clk);
+  read_reg(0, CM_CND_DIGESTS, digests);
+  read_drops(drops_after);
+  check(digests == held && drops_after > drops_before, $sformatf(
+        "conditioner not backed up: CND_DIGESTS %0d to %0d, SRC_DROPS %0d to %0d",
+        held, digests, drops_before, drops_after));
+
+  // Rerun with the drain held for 2,000 cycles
+  kat_polling = 1;
+  ctrl.old_words_ok = 1;
+  fork
+    header_polls(2);
+  join_none
+  repeat (300) @(posedge clk);
+  write_reg(0, CM_CND_CTRL, 32'h1 << CM_CND_CTRL_KAT_RUN);
+  repeat (2000) @(posedge clk);
+  read_reg(0, CM_CND_STATUS, value);
+  check(value[CM_CND_ST_KAT_BUSY] && !value[CM_CND_ST_ENABLED], $sformatf(
+        "CND_STATUS %h while the drain is held", value));
+  read_reg(0, CM_CND_DIGESTS, digests);
+  check(digests == held, $sformatf("CND_DIGESTS %0d to %0d while no function was active", held,
+                                   digests));
+
+  // VF 3 becomes active and takes the drained digests. A count read between
+  // two busy status reads was reached before the pass.
+  released = vif.cycle;
+  fork
+    keep_active(3, 200, released + 8000);
+  join_none
+  while (busy_before && vif.cycle < released + 8000) begin
+    guest[0].reg_read(CM_CND_STATUS, 1, status);
+    take_over(status);
+    wait_done(status, 4000);
+    value = status.first_dw;
+    if (value[CM_CND_ST_KAT_BUSY]) drained = digests - held;
+    busy_before = value[CM_CND_ST_KAT_BUSY];
+    if (busy_before) read_reg(0, CM_CND_DIGESTS, digests);
+  end
+  pass_arrival = status.arrival;
+  pass_done = vif.cycle;
+  check(value[3:0] == 4'b1010, $sformatf("CND_STATUS %h at the end of the rerun", value));
+  check(drained > 0, "no drained digest reached a pool before the pass");
+  repeat (1000) @(posedge clk);
+  kat_polling = 0;
+  while (ctrl.inflight(guest[2].rid) > 0) @(posedge clk);
+  repeat (20) @(posedge clk);
+  ctrl.old_words_ok = 0;
+
+  // Each header was built between its arrival and its completion
+  foreach (kat_polls[i]) begin
+    cm_req r = kat_polls[i];
+    bit flag = r.header_dw[CM_EH_CND_OK];
+    longint done_at = done_cycle(r);
+    if (done_at <= released) begin
+      held_polls++;
+      held_low += !flag;
+    end else if (r.arrival > released && done_at < pass_arrival) begin
+      test_polls++;
+      if (!flag) test_low++;
+      else if (test_low > 0) rose_again++;
+    end else if (r.arrival > pass_done) begin
+      after_polls++;
+      after_low += !flag;
+    end
+  end
+  check(held_polls >= 100 && held_low == 0, $sformatf(
+        "%0d of %0d header polls up to the release of the drain read bit 19 as 0", held_low,
+        held_polls));
+  check(test_low > 0 && rose_again == 0, $sformatf(
+        "bit 19 during the test: %0d of %0d polls read 0, %0d read 1 after a 0", test_low,
+        test_polls, rose_again));
+  check(after_polls >= 20 && after_low == 0, $sformatf(
+        "%0d of %0d header polls after the pass read bit 19 as 0", after_low, after_polls));
+  $display(
+      "kat_drain: %0d digests held, %0d drained after %0d cycles held, pass seen %0d cycles after the release",
+      held, drained, released - kat_polls[0].arrival, pass_done - released);
+  $display("kat_drain: bit 19 polls: %0d held (%0d low), %0d in the rerun (%0d low), %0d after",
+           held_polls, held_low, test_polls, test_low, after_polls);
+endtask

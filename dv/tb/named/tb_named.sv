@@ -365,6 +365,7 @@ module tb_top;
       "prefix_held": test_prefix_held();
       "split_write": test_split_write();
       "zeroize_take": test_zeroize_take();
+      "kat_drain": test_kat_drain();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

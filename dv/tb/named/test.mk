@@ -82,3 +82,10 @@ named_zeroize_take.top := tb_top
 named_zeroize_take.seed := 23
 named_zeroize_take.args := +TEST=zeroize_take +MAX_CYCLES=2000000
 named_zeroize_take.post := $(NAMED_CHECK) --min-blocks 20
+
+TESTS += named_kat_drain
+named_kat_drain.files := $(NAMED_FILES)
+named_kat_drain.top := tb_top
+named_kat_drain.seed := 24
+named_kat_drain.args := +TEST=kat_drain +MAX_CYCLES=60000
+named_kat_drain.post := $(NAMED_CHECK) --min-blocks 2
