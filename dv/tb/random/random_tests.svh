@@ -1136,12 +1136,18 @@ endtask
 
 // One ring VF loses ATS and one gains it, so that both edges are seen. A VF
 // still owed a forced answer keeps ATS on, or the answer may never be given.
+// Slow rings can owe their forced answers for most of the run, and when no
+// VF with ATS on is free, the VF that gains ATS loses it again.
 task automatic ats_toggle();
   int f = ring_vf_with_ats(1, 1);
+  int g;
   if (f >= 0) ats_set(f, 0);
   repeat ($urandom_range(3000, 200)) @(posedge clk);
-  f = ring_vf_with_ats(0);
-  if (f >= 0) ats_set(f, 1);
+  g = ring_vf_with_ats(0);
+  if (g >= 0) ats_set(g, 1);
+  if (f >= 0 || g < 0) return;
+  repeat ($urandom_range(3000, 200)) @(posedge clk);
+  if (!ring_hold[g] && !answer_forced(g)) ats_set(g, 0);
 endtask
 
 xlat_answer_e fault_kinds[4] = '{XLAT_WCLEAR, XLAT_UR, XLAT_CA, XLAT_NONE};
