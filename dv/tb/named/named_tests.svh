@@ -1260,7 +1260,7 @@ task automatic test_kat_drain();
   longint drops_before;
   longint drops_after;
   longint released;
-  longint pass_arrival = 0;
+  longint busy_arrival = 0;
   longint pass_done = 0;
   int held_polls = 0;
   int held_low = 0;
@@ -1303,7 +1303,8 @@ task automatic test_kat_drain();
                                    digests));
 
   // VF 3 becomes active and takes the drained digests. A count read between
-  // two busy status reads was reached before the pass.
+  // two busy status reads was reached before the pass, and the test still
+  // ran when the last busy status read arrived.
   released = vif.cycle;
   fork
     keep_active(3, 200, released + 8000);
@@ -1313,11 +1314,13 @@ task automatic test_kat_drain();
     take_over(status);
     wait_done(status, 4000);
     value = status.first_dw;
-    if (value[CM_CND_ST_KAT_BUSY]) drained = digests - held;
+    if (value[CM_CND_ST_KAT_BUSY]) begin
+      drained = digests - held;
+      busy_arrival = status.arrival;
+    end
     busy_before = value[CM_CND_ST_KAT_BUSY];
     if (busy_before) read_reg(0, CM_CND_DIGESTS, digests);
   end
-  pass_arrival = status.arrival;
   pass_done = vif.cycle;
   check(value[3:0] == 4'b1010, $sformatf("CND_STATUS %h at the end of the rerun", value));
   check(drained > 0, "no drained digest reached a pool before the pass");
@@ -1335,7 +1338,7 @@ task automatic test_kat_drain();
     if (done_at <= released) begin
       held_polls++;
       held_low += !flag;
-    end else if (r.arrival > released && done_at < pass_arrival) begin
+    end else if (r.arrival > released && done_at < busy_arrival) begin
       test_polls++;
       if (!flag) test_low++;
       else if (test_low > 0) rose_again++;
