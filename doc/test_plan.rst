@@ -797,7 +797,10 @@ which every bench that reads ``units.f`` binds. The held-read bench binds
 the second file too, so the held-read, top-level, named, ring and recovery
 tests check them as well. The reference models of the error queue and
 of the round robin are written once, in ``dv/checkers/cm_formal_ref.svh``,
-and both the proof wrappers and the SVA include them.
+and both the proof wrappers and the SVA include them. The error-queue proof
+and its SVA also share the reference instance
+(``dv/checkers/cm_formal_errq_ref.svh``), and the two cache proofs share the
+cache instance (``dv/formal/atc_cache.svh``).
 
 Most units are proved at the size the design uses. The FIFO is proved at
 8 bits and 4 entries. The held-read tracker is proved on a copy of ``rtl``

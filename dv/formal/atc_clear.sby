@@ -27,4 +27,5 @@ setundef -anyseq
 ../../rtl/atc/cm_atc_slots.v
 ../../rtl/atc/cm_atc_inval.v
 ../../rtl/atc/cm_atc.v
+atc_cache.svh
 atc_clear.sv

@@ -18,4 +18,5 @@ setundef -anyseq
 ../../rtl/include/cm_tlp.vh
 ../../rtl/ctl/cm_ctl_errq.v
 ../checkers/cm_formal_ref.svh
+../checkers/cm_formal_errq_ref.svh
 errq_kept.sv
