@@ -9,26 +9,7 @@ Failing tests
 =============
 
 A test listed here may fail without failing ``make test`` or
-``make coverage``; both runners read this list. Both tests below pass in the
-simulator of ``make test`` and fail only under Verilator, where the random
-streams differ.
-
-- ``rand_s4``: under Verilator the check "no refill of VF 3 after its
-  zeroize" fails at cycle 82,260. The bench waits 12,000 edges of ``clk``,
-  which is 6,000 cycles, for the first refill of the zeroized pool. The
-  pool manager was serving a round of about 13 functions at one digest per
-  290 cycles, as weighted deficit round robin must, and VF 3 was about three
-  digests from its grant when the bench gave up. The specification sets no
-  bound on a refill after a zeroize. The bench needs a window of about
-  20,000 cycles.
-- ``rand_s6``: under Verilator the check "VF 8: no ring entry in 30000
-  cycles after a double error in word 3" fails at cycle 273,437. With no
-  ring VF free of ATS, the bench took VF 8, which still had forced
-  translation answers queued (UR, W clear). A UR that arrived while bus
-  mastering was off and the W clear after it made two faults in a row, so
-  the ring shut down with cause 7, as the specification requires, while the
-  bench held it from being restarted. The bench must pick a VF with no
-  forced answers owed and restart a ring that a fault shuts down.
+``make coverage``; both runners read this list. No test fails at present.
 
 Features not built
 ==================
@@ -123,13 +104,10 @@ Weaknesses
   marked stale only from the next cycle. With one fault already recorded,
   the ring then shuts down (cause 4) where one cycle later the completion
   would have been discarded.
-- Bit 19 of the entropy-read header (conditioner delivering) reads 0
-  during a known-answer rerun's drain, while digests of the drained windows
-  still reach the pools.
 - Three proofs are bounded: the read ordering of the TX arbiter at 15
   cycles, the held-read tracker at 9 cycles and the cache's clear at 16
-  cycles. The clear proof takes about ten minutes (571 s in its last run)
-  and runs outside CI (``make formal-atc_clear``). The read bound has no
+  cycles. The clear proof takes three to ten minutes on the loaded machine
+  (204 s in its last run) and runs outside CI (``make formal-atc_clear``). The read bound has no
   proof and is checked by SVA and the top-level tests in simulation.
 - Synthesis stops improving a path once it meets its budget, so slack moves
   by up to 60 ps between runs on nearly the same RTL. ``make synth`` aims at
