@@ -35,7 +35,9 @@ code_re=" == | != | && | \|\| | < | >= | \+ | - |1'b1|1'b0|\(!| & | \| |~"
 
 rng() { openssl enc -aes-256-ctr -pass pass:"$1" -nosalt </dev/zero 2>/dev/null; }
 
-candidates=$(grep -HnE "$code_re" rtl/"$unit"/*.v |
+# Units of the CTR_DRBG engine share rtl/drbg, one file prefix each
+files=$(ls rtl/"$unit"/*.v 2>/dev/null || ls rtl/drbg/cm_"$unit"*.v)
+candidates=$(grep -HnE "$code_re" $files |
   grep -vE ':[0-9]+:\s*(//|localparam|parameter|input|output|wire\s*\[|reg\s*\[|`|for\s*\()' || true)
 control=$(grep -E "$control_re" <<<"$candidates" || true)
 data=$(grep -vE "$control_re" <<<"$candidates" || true)

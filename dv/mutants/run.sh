@@ -36,8 +36,12 @@ run_row() {
     return
   fi
 
+  # Units of the CTR_DRBG engine keep their file lists beside their RTL
+  # and take the library whole.
+  local sources=(-F "$dir/rtl/$unit.f")
+  [ -f "$dir/rtl/$unit.f" ] || sources=(-I"$dir/rtl/include" -F "$dir/rtl/drbg/$unit.f" "$dir"/rtl/lib/*.v)
   if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module "cm_$unit" \
-    -F "$dir/rtl/$unit.f" "$dir"/rtl/sim/*.v >"$dir/build.log" 2>&1; then
+    "${sources[@]}" "$dir"/rtl/sim/*.v >"$dir/build.log" 2>&1; then
     echo "NOBUILD  $id $unit $file:$line (does not build; row leaves the table)"
     return
   fi
