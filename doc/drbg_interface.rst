@@ -361,16 +361,21 @@ most four requests are outstanding at once. A request carries the instance's
 generation bit, which flips with every request the instance sends. The
 requests of different instances may be answered in any order.
 
+A request cancelled by an FLR stays outstanding until its last beat has been
+taken or its timeout has passed, and its answer is dropped. The instance
+sends its next request only after that, so both limits hold at the port
+whenever FLRs come.
+
 An answer is three beats with status OK and ``seed_rsp_last`` on the third,
 or one beat with a status other than OK and ``seed_rsp_last`` high. The beats
 of one answer are consecutive transfers on the port. ``seed_rsp_ready`` is
 high whenever the engine is out of reset and not in self-test.
 
-An answer is taken only when its instance has a request outstanding and its
-generation bit matches. Every other beat is dropped and counted in
-SEED_LATE. A request that has not received its last beat within SEED_TIMEOUT
-cycles after it was sent ends: the command fails NO_ENTROPY and the rest of
-its answer is dropped as late. An answer with a status other than OK also
+An answer is taken only when its instance has a request outstanding that
+was not cancelled, and its generation bit matches. Every other beat is
+dropped and counted in SEED_LATE. A request that has not received its last
+beat within SEED_TIMEOUT cycles after it was sent ends: the command fails
+NO_ENTROPY and the rest of its answer is dropped as late. An answer with a status other than OK also
 fails the command NO_ENTROPY.
 
 A seed is XORed with the string and used by exactly one Update, and its
@@ -1019,7 +1024,8 @@ Requests of instance 33 go to ``cm_dkat`` instead of the port
 ``dseed_flr_done[f]``: f's request cancelled and its buffer cleared.
 
 Each buffer holds one request from the time it is picked until its seed is
-released or its failure is reported.
+released or its failure is reported. A request cancelled by an FLR keeps its
+buffer until the source is done with it.
 
 .. list-table::
    :header-rows: 1
@@ -1036,29 +1042,38 @@ released or its failure is reported.
      - seed complete or request failed, end not yet reported
    * - full
      - seed reported, held until the sequencer releases it
-   * - orphan
-     - seed cleared by an FLR, waiting for a late release or the end of the
-       FLR
+   * - cancelled
+     - zero, request cancelled by an FLR while in the output register
+   * - draining
+     - zero, cancelled request sent, its timer runs and its beats are dropped
 
 A request is picked round robin among the instances whose want bit is set
 and that have no request outstanding, when a buffer is free and the output
-register is empty or being taken. The picked instance's want bit is cleared
-and its generation bit flips. A request for instance 33 is given to the
-self-test on ``dseed_dkat_req_valid`` for one cycle and counts as sent in that
-cycle.
+register is empty or being taken. A buffer in any state but free and full
+counts as a request outstanding for its instance. The picked instance's want
+bit is cleared and its generation bit flips. A request for instance 33 is
+given to the self-test on ``dseed_dkat_req_valid`` for one cycle and counts
+as sent in that cycle.
 
 Answer beats are registered before they are judged. A beat is taken into a
 buffer when the buffer is open, its instance and generation bit match, and
 the instance is not in FLR. Port beats never match instance 33, and self-test
 beats are taken only while ``dkat_busy`` is high. Every port beat that is not
-taken pulses ``dseed_stat_late``. Self-test beats are never counted. The
-first beat goes to bits 383:256 of the seed and the third to bits 127:0.
+taken pulses ``dseed_stat_late``, the beats of a draining buffer's answer
+included. Self-test beats are never counted. The first beat goes to bits
+383:256 of the seed and the third to bits 127:0.
 
 The timer is loaded with ``dcmd_seed_timeout`` when the request is taken and
 counts down once per cycle. A last beat judged in the cycle the timer reads
 zero still completes the seed, and otherwise the request fails in that cycle.
 A last beat taken on the port within SEED_TIMEOUT cycles of the request is
 therefore always in time.
+
+Requests of instance 33 have no timeout, because SEED_TIMEOUT may be as
+small as zero while the self-test answers a few cycles after the request,
+and ``cm_dkat`` has a time limit of its own. Such a request fails instead in
+a cycle in which ``dkat_busy`` is low and no beat completes it, so a run that
+ends before its answer does not keep the buffer.
 
 A request fails on a beat with a status other than OK, on the timeout, and on
 an answer of the wrong shape. The wrong shape is a last beat as first or
@@ -1071,23 +1086,49 @@ cycle its end is reported.
 Ends are reported one per cycle, lowest buffer first, on registered outputs.
 A completed seed is reported with its buffer and stays there until
 ``dseq_dseed_rel_valid`` names the buffer, which zeroes it, frees it and
-pulses ``dseed_stat_used``. A release of a buffer that holds no seed is
-ignored.
+pulses ``dseed_stat_used``. A release of a buffer that is not full is
+ignored, whether the buffer is free or reserved for another request.
 
-An FLR of f clears f's want bit, frees and zeroes the buffer of f's request
-whatever its state, and reports no end for it. The generation bit is kept, so
-a late answer to the cancelled request cannot match f's next one. A request
-already in the output register is still sent, because valid must stay up,
-and its answer is late. A seed of f that was reported but not released is
-zeroed and its buffer becomes an orphan, which is freed by a release or when
-``flr_req[f]`` falls. The sequencer can therefore release it in the FLR cycle
-or later, but no later than raising ``dseq_flr_done[f]``.
+An FLR of f clears f's want bit and reports no end for f's request. In the
+first cycle of the FLR, every buffer of f is zeroed and changes state as
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - state after the first FLR cycle
+   * - wait
+     - cancelled, or draining when the request is taken in that cycle
+   * - open
+     - draining, or free when a last beat of the answer is judged in that
+       cycle or the timer reads zero
+   * - ended, full
+     - free
+
+A cancelled or draining buffer keeps its state through a later FLR of f.
+A cancelled request is still sent, because valid must stay up, and becomes
+draining with its timer loaded when it is taken. A draining buffer is freed
+when a beat with f's instance, the request's generation bit and
+``seed_rsp_last`` high is judged, whatever its status, or when its timer
+reads zero. Until then f has a request outstanding and sends no other, so
+the limits of section "Seeds" hold at the port. The generation bit is kept,
+so a late answer to the cancelled request cannot match f's next one.
+
+The sequencer releases a seed of f no later than the first cycle of the FLR.
+A release in that cycle is the same free as the FLR's and pulses
+``dseed_stat_used``. The buffer can be picked again only from the next
+cycle, so a release meant for f cannot reach it once it has another owner.
+
 ``dseed_flr_done[f]`` is high while ``flr_req[f]`` is high and f has no want
-bit and no buffer other than an orphan.
+bit and no buffer in the wait, open, ended or full state. It does not wait
+for a cancelled or draining buffer, which holds nothing of f.
 
 ``dseed_idle`` is high when no want bit is set, no request is in the output
-register and every buffer is free. ``seed_rsp_ready`` is high from the cycle
-after reset except while ``dkat_busy`` is high.
+register and every buffer is free. A cancelled or draining buffer therefore
+keeps STATUS.IDLE low until its answer has ended or it has timed out.
+``seed_rsp_ready`` is high from the cycle after reset except while
+``dkat_busy`` is high.
 
 Response (cm_drsp)
 ------------------

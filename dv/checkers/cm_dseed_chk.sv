@@ -7,7 +7,11 @@ module cm_dseed_chk (
     input logic        seed_req_ready,
     input logic [ 5:0] seed_req_instance,
     input logic        seed_req_gen,
+    input logic        seed_rsp_valid,
     input logic        seed_rsp_ready,
+    input logic [ 5:0] seed_rsp_instance,
+    input logic        seed_rsp_gen,
+    input logic        seed_rsp_last,
     input logic [15:0] dcmd_seed_timeout,
     input logic        dseed_dseq_done_valid,
     input logic [ 5:0] dseed_dseq_done_instance,
@@ -36,34 +40,48 @@ module cm_dseed_chk (
 
   // REFERENCE STATE
   // A request that meets an FLR of its instance before or in the cycle it is
-  // taken is cancelled and never counts as outstanding.
+  // taken is cancelled and is never reported. Cancelled or not, it stays
+  // unanswered at the port until its last beat is taken, its end is
+  // reported or its timeout has passed.
   logic [NINST-1:0] outstanding;
+  logic [NINST-1:0] unanswered;
+  logic [NINST-1:0] asked_gen;
   int age[NINST];
   int limit[NINST];
+  int kat_idle;
   logic [NINST-1:0] gen_known;
   logic [NINST-1:0] gen_next;
   logic shown_cancelled;
   logic [NBUF-1:0] held;
-  logic [NBUF-1:0] held_flr;
   logic [5:0] owner[NBUF];
 
   wire take_cancelled = shown_cancelled || flr_inst[take_inst];
+  wire port_last = seed_rsp_valid && seed_rsp_ready && seed_rsp_last &&
+      (seed_rsp_instance < KAT_INST);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
+      unanswered <= '0;
+      asked_gen <= '0;
       gen_known <= '0;
       gen_next <= '0;
       shown_cancelled <= 0;
       held <= '0;
-      held_flr <= '0;
+      kat_idle <= 0;
       for (int i = 0; i < NINST; i++) begin
         age[i]   <= 0;
         limit[i] <= 0;
       end
       for (int b = 0; b < NBUF; b++) owner[b] <= '0;
     end else begin
-      for (int i = 0; i < NINST; i++) age[i] <= outstanding[i] ? age[i] + 1 : 0;
+      for (int i = 0; i < NINST; i++) age[i] <= (unanswered[i] || outstanding[i]) ? age[i] + 1 : 0;
+      kat_idle <= (outstanding[KAT_INST] && !dkat_busy) ? kat_idle + 1 : 0;
+      for (int i = 0; i < KAT_INST; i++) if (age[i] > limit[i]) unanswered[i] <= 0;
+      if (port_last && asked_gen[seed_rsp_instance] == seed_rsp_gen) begin
+        unanswered[seed_rsp_instance] <= 0;
+      end
+
       if (seed_req_valid && !seed_req_ready) begin
         shown_cancelled <= shown_cancelled || flr_inst[seed_req_instance];
       end else begin
@@ -71,30 +89,24 @@ module cm_dseed_chk (
       end
       if (take) begin
         gen_known[take_inst] <= 1;
-        gen_next[take_inst]  <= !take_gen;
-        if (!take_cancelled) begin
-          outstanding[take_inst] <= 1;
-          age[take_inst] <= 0;
-          limit[take_inst] <= dcmd_seed_timeout + END_SLACK;
-        end
+        gen_next[take_inst] <= !take_gen;
+        unanswered[take_inst] <= 1;
+        asked_gen[take_inst] <= take_gen;
+        age[take_inst] <= 0;
+        limit[take_inst] <= dcmd_seed_timeout;
+        if (!take_cancelled) outstanding[take_inst] <= 1;
       end
-      if (dseed_dseq_done_valid) outstanding[dseed_dseq_done_instance] <= 0;
+      if (dseed_dseq_done_valid) begin
+        outstanding[dseed_dseq_done_instance] <= 0;
+        unanswered[dseed_dseq_done_instance]  <= 0;
+      end
       for (int i = 0; i < NINST; i++) if (flr_inst[i]) outstanding[i] <= 0;
 
-      for (int b = 0; b < NBUF; b++) begin
-        if (held[b] && flr_inst[owner[b]]) held_flr[b] <= 1;
-        if (held_flr[b] && !flr_inst[owner[b]]) begin
-          held[b] <= 0;
-          held_flr[b] <= 0;
-        end
-      end
-      if (dseq_dseed_rel_valid) begin
-        held[dseq_dseed_rel_buf] <= 0;
-        held_flr[dseq_dseed_rel_buf] <= 0;
-      end
+      // A release is still allowed in the first cycle of the owner's FLR
+      for (int b = 0; b < NBUF; b++) if (flr_inst[owner[b]]) held[b] <= 0;
+      if (dseq_dseed_rel_valid) held[dseq_dseed_rel_buf] <= 0;
       if (dseed_dseq_done_valid && dseed_dseq_done_ok) begin
-        held[dseed_dseq_done_buf] <= 1;
-        held_flr[dseed_dseq_done_buf] <= 0;
+        held[dseed_dseq_done_buf]  <= 1;
         owner[dseed_dseq_done_buf] <= dseed_dseq_done_instance;
       end
     end
@@ -114,7 +126,7 @@ module cm_dseed_chk (
 
   a_one_per_instance :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && !take_cancelled |-> !outstanding[take_inst])
+      take |-> !outstanding[take_inst] && !unanswered[take_inst])
   else $error("second seed request of instance %0d outstanding", take_inst);
 
   a_gen_flips :
@@ -124,17 +136,22 @@ module cm_dseed_chk (
 
   a_four_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      outstanding
+      outstanding | unanswered
   ) + $countones(
       held
   ) <= NBUF)
   else $error("more seed requests and held seeds than buffers");
 
-  for (genvar i = 0; i < NINST; i++) begin : g_inst
+  for (genvar i = 0; i < KAT_INST; i++) begin : g_inst
     a_request_ends :
-    assert property (@(posedge clk) disable iff (!rst_n) outstanding[i] |-> age[i] <= limit[i])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        outstanding[i] |-> age[i] <= limit[i] + END_SLACK)
     else $error("seed request of instance %0d neither ended nor timed out", i);
   end
+
+  a_kat_request_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) kat_idle <= END_SLACK)
+  else $error("self-test seed request still open after the self-test ended");
 
   // ENDS AND BUFFERS
   a_done_outstanding :
@@ -147,7 +164,7 @@ module cm_dseed_chk (
       dseed_dseq_done_valid && dseed_dseq_done_ok |-> !held[dseed_dseq_done_buf])
   else $error("seed buffer %0d given out again before its release", dseed_dseq_done_buf);
 
-  a_release_once :
+  a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n) dseq_dseed_rel_valid |-> held[dseq_dseed_rel_buf])
   else $error("seed buffer %0d released without a seed in it", dseq_dseed_rel_buf);
 
@@ -170,7 +187,11 @@ bind cm_dseed cm_dseed_chk u_cm_dseed_chk (
     .seed_req_ready          (seed_req_ready),
     .seed_req_instance       (seed_req_instance),
     .seed_req_gen            (seed_req_gen),
+    .seed_rsp_valid          (seed_rsp_valid),
     .seed_rsp_ready          (seed_rsp_ready),
+    .seed_rsp_instance       (seed_rsp_instance),
+    .seed_rsp_gen            (seed_rsp_gen),
+    .seed_rsp_last           (seed_rsp_last),
     .dcmd_seed_timeout       (dcmd_seed_timeout),
     .dseed_dseq_done_valid   (dseed_dseq_done_valid),
     .dseed_dseq_done_instance(dseed_dseq_done_instance),

@@ -65,7 +65,8 @@ module cm_dseed (
   localparam [ST_W-1:0] ST_DONE_OK = 3'd3;  // seed complete, end not yet reported
   localparam [ST_W-1:0] ST_DONE_FAIL = 3'd4;  // request failed, end not yet reported
   localparam [ST_W-1:0] ST_FULL = 3'd5;  // seed reported, held for the sequencer
-  localparam [ST_W-1:0] ST_ORPHAN = 3'd6;  // seed cleared by an FLR, release still allowed
+  localparam [ST_W-1:0] ST_CANCELLED = 3'd6;  // cancelled by an FLR before it was sent
+  localparam [ST_W-1:0] ST_DRAINING = 3'd7;  // cancelled request sent, answer dropped
 
   localparam [1:0] LAST_BEAT = CM_DRBG_STR_BEATS - 1;
 
@@ -88,8 +89,10 @@ module cm_dseed (
   generate
     for (b = 0; b < CM_DRBG_NBUF; b = b + 1) begin : g_view
       wire [CM_DRBG_NINST-1:0] inst_bit = {{(CM_DRBG_NINST - 1) {1'b0}}, 1'b1} << buf_inst_q[b];
-      wire outstanding = (buf_state_q[b] == ST_WAIT) || (buf_state_q[b] == ST_OPEN) || buf_ended[b];
-      wire owned = outstanding || (buf_state_q[b] == ST_FULL);
+      wire live = (buf_state_q[b] == ST_WAIT) || (buf_state_q[b] == ST_OPEN) || buf_ended[b];
+      wire cancelled = (buf_state_q[b] == ST_CANCELLED) || (buf_state_q[b] == ST_DRAINING);
+      wire outstanding = live || cancelled;
+      wire owned = live || (buf_state_q[b] == ST_FULL);
 
       assign buf_free[b] = (buf_state_q[b] == ST_FREE);
       assign buf_ended[b] = (buf_state_q[b] == ST_DONE_OK) || (buf_state_q[b] == ST_DONE_FAIL);
@@ -264,18 +267,25 @@ module cm_dseed (
       wire sent = req_take && (req_buf_q == b);
       wire released = dseq_dseed_rel_valid && (dseq_dseed_rel_buf == b);
       wire reported = report && (report_buf == b);
-      wire expired = (buf_timer_q[b] == {CM_DRBG_TIMEOUT_W{1'b0}});
+      // Self-test requests have no timeout, because SEED_TIMEOUT may be
+      // shorter than the self-test's answer. One still open when the run
+      // ends fails instead, or it would hold its buffer for good.
+      wire kat_request = (buf_inst_q[b] == KAT_INST);
+      wire timer_zero = (buf_timer_q[b] == {CM_DRBG_TIMEOUT_W{1'b0}});
+      wire expired = kat_request ? !dkat_busy : timer_zero;
       wire beat_ok = (beat_status_s1 == CM_DRBG_SEED_OK);
       wire beat_third = (buf_beat_q[b] == LAST_BEAT);
       wire complete = beat_ok && beat_last_s1 && beat_third;
       wire malformed = !beat_ok || (beat_last_s1 != beat_third);
 
-      assign beat_match[b] = beat_valid_s1 && !beat_foreign_s1 && (buf_state_q[b] == ST_OPEN) &&
-          (buf_inst_q[b] == beat_inst_s1) && (buf_gen_q[b] == beat_gen_s1) && !buf_flr[b];
+      wire beat_hit = beat_valid_s1 && !beat_foreign_s1 && (buf_inst_q[b] == beat_inst_s1) &&
+          (buf_gen_q[b] == beat_gen_s1);
+      wire answered = beat_hit && beat_last_s1;
 
-      // A request still in the output register when its FLR comes is sent
-      // anyway, because valid must stay up, but its buffer is freed here and
-      // its answer will be late.
+      assign beat_match[b] = beat_hit && (buf_state_q[b] == ST_OPEN) && !buf_flr[b];
+
+      // A cancelled request keeps its buffer until the source has finished
+      // with it, so the port never sees more requests than there are buffers.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           buf_state_q[b] <= ST_FREE;
@@ -295,11 +305,19 @@ module cm_dseed (
             end
 
             ST_WAIT: begin
-              if (buf_flr[b]) begin
-                buf_state_q[b] <= ST_FREE;
-              end else if (sent) begin
-                buf_state_q[b] <= ST_OPEN;
+              if (sent) begin
+                buf_state_q[b] <= buf_flr[b] ? ST_DRAINING : ST_OPEN;
                 buf_beat_q[b]  <= 2'd0;
+                buf_timer_q[b] <= dcmd_seed_timeout;
+              end else if (buf_flr[b]) begin
+                buf_state_q[b] <= ST_CANCELLED;
+              end
+            end
+
+            // Valid must stay up, so the cancelled request still goes out
+            ST_CANCELLED: begin
+              if (sent) begin
+                buf_state_q[b] <= ST_DRAINING;
                 buf_timer_q[b] <= dcmd_seed_timeout;
               end
             end
@@ -309,7 +327,7 @@ module cm_dseed (
             ST_OPEN: begin
               buf_timer_q[b] <= buf_timer_q[b] - 1'b1;
               if (buf_flr[b]) begin
-                buf_state_q[b] <= ST_FREE;
+                buf_state_q[b] <= (answered || expired) ? ST_FREE : ST_DRAINING;
                 buf_data_q[b]  <= {CM_DRBG_SEED_W{1'b0}};
               end else if (beat_match[b] && complete) begin
                 buf_state_q[b]                     <= ST_DONE_OK;
@@ -342,20 +360,19 @@ module cm_dseed (
               end
             end
 
-            // A release in the FLR cycle or later still finds the buffer, so
-            // it cannot clear a seed that another instance has been given.
+            // The sequencer's last release of f comes no later than the
+            // first FLR cycle, so the buffer can go at once without a late
+            // release finding it with another owner.
             ST_FULL: begin
-              if (released) begin
+              if (released || buf_flr[b]) begin
                 buf_state_q[b] <= ST_FREE;
-                buf_data_q[b]  <= {CM_DRBG_SEED_W{1'b0}};
-              end else if (buf_flr[b]) begin
-                buf_state_q[b] <= ST_ORPHAN;
                 buf_data_q[b]  <= {CM_DRBG_SEED_W{1'b0}};
               end
             end
 
-            default: begin
-              if (released || !buf_flr[b]) begin
+            ST_DRAINING: begin
+              buf_timer_q[b] <= buf_timer_q[b] - 1'b1;
+              if (answered || expired) begin
                 buf_state_q[b] <= ST_FREE;
               end
             end

@@ -225,17 +225,20 @@ module tb_dseed;
   // its timeout, then ended until the end is reported. A beat transferred in
   // cycle x is in time when x is at most SEED_TIMEOUT cycles after the
   // request's transfer, and it is judged with the FLR state of cycle x + 1.
+  // An FLR turns an open request into a cancelled one, which holds its
+  // buffer until its last beat is judged or its timeout passes. Self-test
+  // requests have no timeout and fail when the self-test is not running.
   typedef enum int {
     REQ_NONE,
     REQ_OPEN,
-    REQ_ENDED
+    REQ_ENDED,
+    REQ_CANCELLED
   } req_state_e;
 
   typedef struct {
     int buf_index;
     int inst;
     logic [383:0] seed;
-    bit orphan;
   } held_t;
 
   req_state_e req_state[NINST];
@@ -251,7 +254,8 @@ module tb_dseed;
   bit gen_seen[NINST];
   bit last_gen[NINST];
   held_t held_q[$];
-  int orphan_pending[NFUNC];
+  int flr_cleared[NFUNC];  // instance whose buffers must read zero now
+  bit stray_releases;  // the test releases buffers that hold no seed
   bit beat_prev;
   bit beat_prev_kat;
   int beat_prev_inst;
@@ -260,6 +264,7 @@ module tb_dseed;
   bit beat_prev_last;
   logic [1:0] beat_prev_status;
   int dones_ok;
+  int cancels;
   int dones_failed;
   int expect_used;
   int expect_fail;
@@ -270,6 +275,12 @@ module tb_dseed;
 
   function automatic bit flr_of(int inst);
     return inst < NFUNC && flr_req[inst];
+  endfunction
+
+  function automatic int buffers_in_use();
+    int used = held_q.size();
+    for (int i = 0; i < NINST; i++) if (req_state[i] != REQ_NONE) used++;
+    return used;
   endfunction
 
   function automatic void end_request(int inst, bit ok);
@@ -291,7 +302,6 @@ module tb_dseed;
       h.buf_index = dseed_dseq_done_buf;
       h.inst = inst;
       h.seed = req_seed[inst];
-      h.orphan = 0;
       foreach (held_q[i])
       if (held_q[i].buf_index == h.buf_index)
         fail($sformatf("buffer %0d given out twice", h.buf_index));
@@ -310,10 +320,10 @@ module tb_dseed;
 
   function automatic void judge_beat();
     int inst = beat_prev_inst;
-    bit taken = !(beat_prev_kat == 0 && inst >= NFUNC) && req_state[inst] == REQ_OPEN &&
-        req_gen[inst] == beat_prev_gen && !flr_of(
-        inst
-    ) && (cycle - 1 - req_taken[inst] <= req_timeout[inst]);
+    bit hit = !(beat_prev_kat == 0 && inst >= NFUNC) && req_gen[inst] == beat_prev_gen;
+    bit in_time = inst == KAT || cycle - 1 - req_taken[inst] <= req_timeout[inst];
+    bit taken = hit && req_state[inst] == REQ_OPEN && !flr_of(inst) && in_time;
+    if (hit && req_state[inst] == REQ_CANCELLED && beat_prev_last) req_state[inst] = REQ_NONE;
     if (!taken) begin
       if (!beat_prev_kat) expect_late++;
       return;
@@ -332,14 +342,25 @@ module tb_dseed;
       // Ends reported now were decided before any FLR seen in this cycle
       if (dseed_dseq_done_valid) take_done();
 
+      for (int f = 0; f < NFUNC; f++) begin
+        if (flr_cleared[f]) begin
+          for (int b = 0; b < NBUF; b++) begin
+            if (dut.buf_inst_q[b] == f)
+              check(dut.buf_data_q[b] === '0, $sformatf(
+                    "buffer %0d of instance %0d not zero after its FLR", b, f));
+          end
+          flr_cleared[f] = 0;
+        end
+      end
+
       if (dseq_dseed_rel_valid) begin
         automatic int found = -1;
         foreach (held_q[i]) if (held_q[i].buf_index == dseq_dseed_rel_buf) found = i;
-        if (found < 0) begin
-          fail($sformatf("bench released buffer %0d that it does not hold", dseq_dseed_rel_buf));
-        end else begin
-          if (!held_q[found].orphan) expect_used++;
+        if (found >= 0) begin
+          expect_used++;
           held_q.delete(found);
+        end else if (!stray_releases) begin
+          fail($sformatf("bench released buffer %0d that it does not hold", dseq_dseed_rel_buf));
         end
       end
 
@@ -360,40 +381,47 @@ module tb_dseed;
         shown_cancel = shown_cancel || flr_of(inst);
         shown_now = !taken;
         if (taken) begin
-          if (!shown_cancel) begin
-            if (req_state[inst] != REQ_NONE) fail($sformatf("instance %0d has two requests", inst));
-            req_state[inst] = REQ_OPEN;
-            req_gen[inst] = gen;
-            req_taken[inst] = cycle;
-            req_timeout[inst] = dcmd_seed_timeout;
-            req_beats[inst] = 0;
-            req_seed[inst] = '0;
-          end
+          if (req_state[inst] != REQ_NONE) fail($sformatf("instance %0d has two requests", inst));
+          if (buffers_in_use() >= NBUF)
+            fail($sformatf("request of instance %0d sent with every buffer in use", inst));
+          req_state[inst] = shown_cancel ? REQ_CANCELLED : REQ_OPEN;
+          req_gen[inst] = gen;
+          req_taken[inst] = cycle;
+          req_timeout[inst] = dcmd_seed_timeout;
+          req_beats[inst] = 0;
+          req_seed[inst] = '0;
           schedule_answers(inst, gen, cycle);
+          if (shown_cancel) cancels++;
           shown_cancel = 0;
         end
       end
 
+      // An FLR drops the seeds held for f. A release in the same cycle has
+      // been taken above.
       for (int f = 0; f < NFUNC; f++) begin
         if (flr_req[f]) begin
+          automatic held_t kept[$];
           want_model[f] = 0;
-          if (req_state[f] != REQ_NONE) req_state[f] = REQ_NONE;
-          foreach (held_q[i]) begin
-            if (held_q[i].inst == f && !held_q[i].orphan) begin
-              held_q[i].orphan = 1;
-              orphan_pending[f]++;
-            end
+          if (req_state[f] == REQ_OPEN) begin
+            req_state[f] = REQ_CANCELLED;
+            cancels++;
           end
+          if (req_state[f] == REQ_ENDED) req_state[f] = REQ_NONE;
+          foreach (held_q[i]) if (held_q[i].inst != f) kept.push_back(held_q[i]);
+          held_q = kept;
+          flr_cleared[f] = 1;
         end
       end
 
       if (beat_prev) judge_beat();
 
-      for (int i = 0; i < NINST; i++) begin
-        if (req_state[i] == REQ_OPEN && cycle - req_taken[i] == req_timeout[i] + 1) begin
-          end_request(i, 0);
+      for (int i = 0; i < NFUNC; i++) begin
+        if (cycle - req_taken[i] == req_timeout[i] + 1) begin
+          if (req_state[i] == REQ_OPEN) end_request(i, 0);
+          if (req_state[i] == REQ_CANCELLED) req_state[i] = REQ_NONE;
         end
       end
+      if (req_state[KAT] == REQ_OPEN && cycle > req_taken[KAT] && !dkat_busy) end_request(KAT, 0);
 
       if (dseq_dseed_req_valid && !flr_of(dseq_dseed_req_instance)) begin
         want_model[dseq_dseed_req_instance] = 1;
@@ -433,9 +461,15 @@ module tb_dseed;
     end
   end
 
+  function automatic bit holds(held_t h);
+    foreach (held_q[i])
+    if (held_q[i].buf_index == h.buf_index && held_q[i].inst == h.inst) return 1;
+    return 0;
+  endfunction
+
   // Reads each reported seed through the select, releases it, and checks
-  // that the buffer reads zero after the release. A seed whose FLR came is
-  // released only while the FLR lasts, and sometimes not at all.
+  // that the buffer reads zero after the release. A seed dropped by its FLR
+  // is not released after the first cycle of the FLR.
   initial begin
     forever begin
       @(negedge clk);
@@ -443,23 +477,15 @@ module tb_dseed;
         automatic held_t h = held_q[0];
         dseq_dseed_sel = h.buf_index[1:0];
         #0.2;
-        if (!h.orphan) begin
-          check(dseed_dseq_seed === h.seed, $sformatf(
-                "instance %0d seed in buffer %0d is %h, expected %h",
-                h.inst,
-                h.buf_index,
-                dseed_dseq_seed,
-                h.seed
-                ));
-        end
+        check(dseed_dseq_seed === h.seed, $sformatf(
+              "instance %0d seed in buffer %0d is %h, expected %h",
+              h.inst,
+              h.buf_index,
+              dseed_dseq_seed,
+              h.seed
+              ));
         repeat ($urandom_range(release_delay_max, 0)) @(negedge clk);
-        h = held_q[0];
-        if (h.orphan) begin
-          #0.2;
-          check(dseed_dseq_seed === '0, $sformatf("instance %0d seed kept through its FLR", h.inst
-                ));
-        end
-        if (!h.orphan || $urandom_range(1, 0) == 1) begin
+        if (holds(h)) begin
           dseq_dseed_rel_valid = 1;
           dseq_dseed_rel_buf   = h.buf_index[1:0];
           @(negedge clk);
@@ -467,10 +493,7 @@ module tb_dseed;
           #0.2;
           check(dseed_dseq_seed === '0, $sformatf("buffer %0d not zero after release", h.buf_index
                 ));
-        end else begin
-          held_q.delete(0);
         end
-        if (h.orphan) orphan_pending[h.inst]--;
       end
     end
   end
@@ -511,7 +534,8 @@ module tb_dseed;
           "%0d late pulses, expected %0d", seen_late, expect_late));
   endtask
 
-  task automatic flr(int f);
+  // The host may hold flr_req long after flr_done
+  task automatic flr(int f, int hold = -1);
     int waited = 0;
     flr_req[f] = 1;
     @(negedge clk);
@@ -520,13 +544,20 @@ module tb_dseed;
       waited++;
       if (waited == 20) fail($sformatf("dseed_flr_done[%0d] did not rise", f));
     end
-    while (orphan_pending[f] != 0) @(negedge clk);
+    if (hold < 0) hold = $urandom_range(8, 0);
+    repeat (hold) begin
+      @(negedge clk);
+      check(dseed_flr_done[f], $sformatf("dseed_flr_done[%0d] fell during the FLR", f));
+    end
     flr_req[f] = 0;
     @(negedge clk);
   endtask
 
+  // A cancelled request may still be out, because the engine holds the next
+  // one back
   function automatic bit can_ask(int inst);
-    if (want_model[inst] || req_state[inst] != REQ_NONE || flr_of(inst)) return 0;
+    if (want_model[inst] || flr_of(inst)) return 0;
+    if (req_state[inst] != REQ_NONE && req_state[inst] != REQ_CANCELLED) return 0;
     foreach (ask_q[i]) if (ask_q[i] == inst) return 0;
     foreach (held_q[i]) if (held_q[i].inst == inst) return 0;
     if (shown_now && seed_req_instance == inst) return 0;
@@ -629,9 +660,11 @@ module tb_dseed;
     flr(10);
     repeat (5) @(negedge clk);
     check(req_state[14] == REQ_NONE && !want_model[14], "want bit kept through its FLR");
-    // An answer that comes after the FLR is late
+    // An answer that comes after the FLR is late. The request waits for
+    // the cancelled one of instance 10 to time out.
     plan[20].push_back(ANS_OK);
     ask(20);
+    wait_open(20, 600);
     repeat (5) @(negedge clk);
     flr(20);
     settle(2000);
@@ -646,8 +679,7 @@ module tb_dseed;
     join_none
     repeat (3) @(negedge clk);
     hold_seeds = 0;
-    wait (orphan_pending[21] == 0 && orphan_pending[22] == 0);
-    repeat (5) @(negedge clk);
+    wait (flr_req[21] == 0 && flr_req[22] == 0);
     for (int i = 25; i <= 28; i++) ask(i);
     settle(3000);
     check(dones_ok == 8, $sformatf("%0d seeds, expected 8", dones_ok));
@@ -665,6 +697,173 @@ module tb_dseed;
     flr_at_last_beat(17, 1);
     settle(2000);
     check(dones_ok == 8 && dones_failed == 3, "end reported for a request cancelled by its FLR");
+  endtask
+
+  task automatic wait_open(int inst, int limit);
+    int waited = 0;
+    while (req_state[inst] != REQ_OPEN && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(req_state[inst] == REQ_OPEN, $sformatf("request of instance %0d not sent", inst));
+  endtask
+
+  // Four requests out when one of them is cancelled by an FLR. The cancelled
+  // request keeps its buffer until its answer has ended or it times out, so
+  // neither another instance nor the same one sends a request before then.
+  task automatic test_cancel();
+    int waited = 0;
+    dcmd_seed_timeout = 16'd300;
+    latency_min = 100;
+    latency_max = 100;
+    for (int i = 2; i <= 4; i++) plan[i].push_back(ANS_SILENT);
+    for (int i = 2; i <= 5; i++) ask(i);
+    ask(9);
+    wait_open(5, 50);
+    repeat (2) @(negedge clk);
+    check(req_state[2] == REQ_OPEN && want_model[9], "four requests not out with one waiting");
+    latency_min = 1;
+    latency_max = 20;
+    flr(5);
+    check(req_state[5] == REQ_CANCELLED, "cancelled request no longer outstanding");
+    ask(5);
+    repeat (40) @(negedge clk);
+    check(want_model[5] && want_model[9], "request sent while the cancelled one is out");
+    while (req_state[5] == REQ_CANCELLED && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(req_state[5] != REQ_CANCELLED, "cancelled request not ended by its answer");
+    waited = 0;
+    while (req_state[5] != REQ_OPEN && req_state[9] != REQ_OPEN && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(req_state[5] == REQ_OPEN || req_state[9] == REQ_OPEN, "freed buffer not used");
+    settle(2000);
+    check(dones_ok == 2 && dones_failed == 3, $sformatf(
+          "%0d ok and %0d failed, expected 2 and 3", dones_ok, dones_failed));
+    check(expect_late == 3, $sformatf("%0d late beats, expected 3", expect_late));
+
+    // Ended by its timeout
+    dcmd_seed_timeout = 16'd150;
+    plan[6].push_back(ANS_SILENT);
+    ask(6);
+    wait_open(6, 50);
+    flr(6);
+    ask(6);
+    repeat (100) @(negedge clk);
+    check(req_state[6] == REQ_CANCELLED && want_model[6],
+          "request sent before the cancelled one timed out");
+    settle(1000);
+    check(dones_ok == 3, $sformatf("%0d seeds, expected 3", dones_ok));
+
+    // Cancelled while in the output register, and asked for again at once
+    ready_pct = 0;
+    waited = 0;
+    ask(7);
+    while (!(seed_req_valid && seed_req_instance == 7) && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    flr(7);
+    ask(7);
+    repeat (20) @(negedge clk);
+    check(want_model[7] && !(req_state[7] inside {REQ_OPEN, REQ_ENDED}),
+          "request sent while the cancelled one waits");
+    ready_pct = 100;
+    settle(1000);
+    check(dones_ok == 4 && dones_failed == 3, $sformatf(
+          "%0d ok and %0d failed, expected 4 and 3", dones_ok, dones_failed));
+    check(expect_late == 6, $sformatf("%0d late beats, expected 6", expect_late));
+  endtask
+
+  function automatic bit held_buffer(int b);
+    if (dseed_dseq_done_valid && dseed_dseq_done_ok && dseed_dseq_done_buf == b) return 1;
+    foreach (held_q[i]) if (held_q[i].buf_index == b) return 1;
+    return 0;
+  endfunction
+
+  // Seeds held by the sequencer when their FLRs come are dropped at once, so
+  // FLRs that the host keeps up do not hold back other instances' seeds.
+  task automatic test_held_flr();
+    int waited = 0;
+    int used;
+    int b;
+    hold_seeds = 1;
+    for (int i = 21; i <= 24; i++) ask(i);
+    while (held_q.size() != 4 && waited < 500) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(held_q.size() == 4, "four seeds not held");
+    for (int i = 21; i <= 24; i++) begin
+      fork
+        automatic int f = i;
+        flr(f, 300);
+      join_none
+    end
+    repeat (2) @(negedge clk);
+    hold_seeds = 0;
+    for (int i = 25; i <= 28; i++) ask(i);
+    waited = 0;
+    while (dones_ok != 8 && waited < 150) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(dones_ok == 8 && flr_req[24:21] == 4'hf, $sformatf(
+          "%0d seeds while the FLRs were held, expected 8", dones_ok));
+    wait (flr_req == '0);
+    settle(1000);
+    check(expect_used == 4, $sformatf("%0d seeds released, expected 4", expect_used));
+
+    // A release in the first cycle of the FLR
+    hold_seeds = 1;
+    ask(29);
+    waited = 0;
+    while (held_q.size() != 1 && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(held_q.size() == 1, "seed of instance 29 not held");
+    b = held_q[0].buf_index;
+    used = seen_used;
+    fork
+      flr(29);
+      begin
+        dseq_dseed_rel_valid = 1;
+        dseq_dseed_rel_buf   = b[1:0];
+        @(negedge clk);
+        dseq_dseed_rel_valid = 0;
+      end
+    join
+    check(seen_used == used + 1, "release in the FLR cycle not counted once");
+
+    // Releases of buffers that are free or belong to requests still open
+    // change nothing, and the seeds are delivered intact.
+    $assertoff(0, dut.u_cm_dseed_chk.a_release_held);
+    stray_releases = 1;
+    used = seen_used;
+    latency_min = 20;
+    latency_max = 40;
+    for (int i = 30; i <= 32; i++) ask(i);
+    repeat (150) begin
+      @(negedge clk);
+      b = $urandom_range(NBUF - 1, 0);
+      if (!held_buffer(b)) begin
+        dseq_dseed_rel_valid = 1;
+        dseq_dseed_rel_buf   = b[1:0];
+        @(negedge clk);
+        dseq_dseed_rel_valid = 0;
+      end
+    end
+    check(held_q.size() == 3 && seen_used == used,
+          "a release of a buffer without a seed took effect");
+    stray_releases = 0;
+    $asserton(0, dut.u_cm_dseed_chk.a_release_held);
+    hold_seeds = 0;
+    settle(1000);
+    check(dones_ok == 12, $sformatf("%0d seeds, expected 12", dones_ok));
   endtask
 
   task automatic flr_at_last_beat(int f, int delay);
@@ -689,15 +888,35 @@ module tb_dseed;
       ask(KAT);
       settle(500);
     end
-    dkat_busy = 0;
     check(dones_ok == 2 && dones_failed == 1, $sformatf(
           "%0d ok and %0d failed, expected 2 and 1", dones_ok, dones_failed));
+
+    // No timeout applies, however small SEED_TIMEOUT is
+    dcmd_seed_timeout = 16'd0;
+    latency_min = 2;
+    latency_max = 8;
+    repeat (3) begin
+      ask(KAT);
+      settle(500);
+    end
+    check(dones_ok == 5 && dones_failed == 1, $sformatf(
+          "%0d ok and %0d failed, expected 5 and 1", dones_ok, dones_failed));
+
+    // A request still open when the self-test stops fails
+    plan[KAT].push_back(ANS_SILENT);
+    ask(KAT);
+    repeat (40) @(negedge clk);
+    check(req_state[KAT] == REQ_OPEN && dones_failed == 1, "self-test request timed out");
+    dkat_busy = 0;
+    settle(500);
+    check(dones_ok == 5 && dones_failed == 2, $sformatf(
+          "%0d ok and %0d failed, expected 5 and 2", dones_ok, dones_failed));
     check(seen_fail == 0 && seen_late == 0, "self-test counted in the statistics");
   endtask
 
   // Random mix of answers, timeouts, back pressure and FLRs
   task automatic test_random();
-    int flr_left = 20;
+    int flr_left = 40;
     ready_pct = 70;
     dcmd_seed_timeout = 16'd80;
     latency_max = 60;
@@ -716,8 +935,15 @@ module tb_dseed;
           ask(inst);
         end
       end
-      if (flr_left != 0 && $urandom_range(999, 0) < 3) begin
+      if (flr_left != 0 && $urandom_range(999, 0) < 5) begin
         automatic int f = $urandom_range(NFUNC - 1, 0);
+        automatic int open_now[$];
+        // Half the FLRs hit an instance with a request out
+        for (int i = 0; i < NFUNC; i++) if (req_state[i] == REQ_OPEN) open_now.push_back(i);
+        if (open_now.size() != 0 && $urandom_range(1, 0) == 1) begin
+          open_now.shuffle();
+          f = open_now[0];
+        end
         if (!flr_req[f]) begin
           flr_left--;
           fork
@@ -741,14 +967,17 @@ module tb_dseed;
       "late": test_late();
       "shape": test_shape();
       "flr": test_flr();
+      "cancel": test_cancel();
+      "held_flr": test_held_flr();
       "kat": test_kat();
       "random": test_random();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (10) @(negedge clk);
     if (checks == 0) fail("no checks made");
-    $display("tb_dseed %s: %0d checks, %0d seeds, %0d failed, %0d late beats, %0d errors",
-             test_name, checks, dones_ok, dones_failed, seen_late, errors);
+    $display(
+        "tb_dseed %s: %0d checks, %0d seeds, %0d failed, %0d cancelled, %0d late beats, %0d errors",
+        test_name, checks, dones_ok, dones_failed, cancels, seen_late, errors);
     if (errors != 0) $fatal(1, "tb_dseed %s failed", test_name);
     $finish;
   end

@@ -1,4 +1,4 @@
-DSEED_TESTS := basic status late shape flr kat random
+DSEED_TESTS := basic status late shape flr cancel held_flr kat random
 
 TESTS += $(addprefix dseed_,$(DSEED_TESTS))
 
