@@ -382,6 +382,19 @@ A seed is XORed with the string and used by exactly one Update, and its
 buffer is cleared when that Update has taken it. Seeds are never cached or
 reused.
 
+With a single generation bit, a late answer to the request two requests back
+carries the same bit as the current request and would be taken as its
+answer. The engine therefore relies on these duties of every seed source:
+
+- it answers the requests of one instance in the order it took them;
+- it never answers a request after it has answered a newer request of the
+  same instance;
+- it is reset together with the engine.
+
+Even then, a stale answer can match when two requests of one instance in a
+row have timed out unanswered. Its seed was never used for the requests
+that timed out, so it still goes to exactly one Update.
+
 FLR
 ===
 
@@ -535,7 +548,8 @@ below are those of the register header.
      - SEEDS_USED
      - R
      - 0
-     - seeds taken by an Update
+     - seed buffers released by the sequencer, after their Update or after
+       a double error
    * - 0x068
      - SEED_FAILS
      - R
