@@ -340,7 +340,8 @@ module tb_dseq;
         end else if (ref_state[i] != CM_DRBG_IS_READY) begin
           status = CM_DRBG_ST_NOT_INST;
         end else begin
-          bit reseed = c.op == CM_DRBG_OP_RESEED || c.pr || ref_count[i] > c.interval;
+          bit due = i != CM_DRBG_KAT_INST && ref_count[i] > c.interval;
+          bit reseed = c.op == CM_DRBG_OP_RESEED || c.pr || due;
           bit use_a = c.str;
           if (reseed) begin
             want_seed = 1;
