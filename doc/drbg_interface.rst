@@ -436,8 +436,10 @@ all rows, and then the self-test runs through the real datapath:
 
 Every response must be OK and every output block must equal its stored
 constant. The reseed interval never applies to instance 33, so a rerun
-passes whatever RESEED_INTERVAL holds. ``cmd_ready`` and ``seed_rsp_ready`` stay low from reset until the
-self-test ends, and ``cmd_ready`` rises within 2,000 cycles of the release of
+passes whatever RESEED_INTERVAL holds. An instantiate of instance 33 starts
+it afresh even from the failed state, and a double error in row 33 therefore
+fails only the run that meets it. ``cmd_ready`` and ``seed_rsp_ready`` stay
+low from reset until the self-test ends, and ``cmd_ready`` rises within 2,000 cycles of the release of
 ``rst_n``. ``reg_ready`` rises within four cycles of the release of ``rst_n``.
 
 When the self-test fails, ``kat_fail`` rises and stays high, an error event
@@ -1251,5 +1253,8 @@ The other units must keep to these rules for the self-test to pass:
 - ``cm_dseq`` never reseeds instance 33 for the reseed interval, because
   the run expects exactly two seed requests (with RESEED_INTERVAL at zero
   every generate would reseed).
+- ``cm_dseq`` never answers FAILED to an instantiate of instance 33,
+  because a run that met a double error would otherwise fail every later
+  run.
 - ``cm_dcmd`` drops a test command that is still open when ``dkat_busy``
   falls, which happens only when the time limit ends a run.

@@ -156,6 +156,7 @@ module cm_dseq_start (
   wire [CM_DRBG_ISTATE_W-1:0] istate = istate_flat[eval_instance_q*CM_DRBG_ISTATE_W+:CM_DRBG_ISTATE_W];
   wire failed = istate == CM_DRBG_IS_FAILED;
   wire ready = istate == CM_DRBG_IS_READY;
+  wire selftest = eval_instance_q == CM_DRBG_KAT_INST[CM_DRBG_INST_W-1:0];
   reg seed_want;
 
   always @(*) begin
@@ -169,7 +170,9 @@ module cm_dseq_start (
         dec_zero = 1'b1;
       end
       CM_DRBG_OP_INST: begin
-        if (failed) begin
+        // A double error in row 33 must not stop every later self-test, so
+        // the self-test instance starts afresh even when it has failed.
+        if (failed && !selftest) begin
           dec_status = CM_DRBG_ST_FAILED;
         end else begin
           dec_phase = CM_DSEQ_PH_SEED;

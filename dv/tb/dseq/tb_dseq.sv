@@ -319,7 +319,7 @@ module tb_dseq;
         ref_clear(i);
       end
       CM_DRBG_OP_INST: begin
-        if (ref_state[i] == CM_DRBG_IS_FAILED) begin
+        if (ref_state[i] == CM_DRBG_IS_FAILED && i != CM_DRBG_KAT_INST) begin
           status = CM_DRBG_ST_FAILED;
         end else begin
           want_seed = 1;
@@ -887,6 +887,15 @@ module tb_dseq;
     wait_quiet();
     seed_fail_next[33] = 1;
     submit(33, CM_DRBG_OP_GEN, 1, 1);
+    submit(33, CM_DRBG_OP_GEN, 2);
+    wait_quiet();
+    // the self-test instance leaves the failed state on instantiate
+    ded_arm[33] = 1;
+    submit(33, CM_DRBG_OP_GEN, 2);
+    wait_quiet();
+    checks++;
+    if (dut_state(33) != CM_DRBG_IS_FAILED) fail("double error did not fail instance 33");
+    submit(33, CM_DRBG_OP_INST, 1, 0, 1);
     submit(33, CM_DRBG_OP_GEN, 2);
     wait_quiet();
     check_quiet();
