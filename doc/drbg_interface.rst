@@ -774,8 +774,10 @@ Starts commands round robin, keeps each instance's phase, reseed counter and
 state (uninstantiated, ready, failed), loads passes, and issues blocks to the
 AES pipeline from two lanes: lane U for update-only passes and raw self-test
 blocks, lane O for generate passes and one-beat responses (the output
-sequences). Lane U has priority. Lane O issues an output block only with a
-FIFO credit (32 at reset, one back per ``drsp_dseq_free``). It collects the
+sequences). Lane U has priority, but the three update blocks that end a
+generate go ahead of it once lane O has issued the last output block of the
+pass. Lane O issues an output block only with a FIFO credit (32 at reset, one
+back per ``drsp_dseq_free``). It collects the
 pipeline output: output items go to ``cm_drsp``, update blocks are XORed with
 their data and written to the state store, raw blocks go to ``cm_dkat``.
 Blocks of an instance whose FLR started after they were issued are dropped at
@@ -901,6 +903,9 @@ Port behaviour that the other units rely on:
   taken.
 - ``dseq_dkat_ready`` is low while an update pass holds lane U. Raw blocks
   go ahead of lane O.
+- The end of a generate on ``dseq_dcmd_done_valid`` comes at most four
+  cycles after its last output entry on ``dseq_drsp_valid``, and one cycle
+  later for each raw block taken in between.
 - ``dseq_idle`` is registered. It is high when no command runs, no pass is
   loaded, no zero write is owed and no block is in the pipeline.
 - ``dseq_err_valid`` follows the end of the load that met the double error

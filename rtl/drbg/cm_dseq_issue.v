@@ -134,8 +134,10 @@ module cm_dseq_issue (
   endfunction
 
   // SLOT
-  // Lane U goes first. A raw block takes lane U when no pass holds it, and
-  // lane O issues an output item only against a FIFO credit.
+  // Lane U goes first, except against the three update blocks that end a
+  // generate in lane O, so a run of update passes cannot hold back the end of
+  // a command. A raw block takes lane U when no pass holds it, and lane O
+  // issues an output item only against a FIFO credit.
   wire u_flr = flr[u_instance_q];
   wire o_flr = flr[o_instance_q];
   wire o_status = o_kind_q == CM_DSEQ_PK_STATUS;
@@ -155,10 +157,13 @@ module cm_dseq_issue (
   wire u_hold = u_carry && (|u_fresh_q);
   wire o_hold = o_carry && (|o_fresh_q);
 
-  wire u_go = u_valid_q && !u_flr && !u_hold;
+  // Lane U yields to a trailing update even when an FLR of lane O's
+  // instance stops it, which costs one cycle and keeps the FLR mux off the
+  // lane U path.
+  wire o_trail = o_valid_q && !o_item && !o_hold;
+  wire u_go = u_valid_q && !u_flr && !u_hold && !o_trail;
   wire raw_go = !u_valid_q && dkat_dseq_valid;
-  wire o_go = o_valid_q && !o_flr && !o_hold && !u_valid_q && !dkat_dseq_valid &&
-              (!o_item || has_credit);
+  wire o_go = o_valid_q && !o_flr && !o_hold && !raw_go && (o_trail || (!u_valid_q && has_credit));
 
   wire u_end = u_go && u_index_q == 2'd2;
   wire o_end = o_go && (o_status || (!o_item && o_index_q == 2'd2));

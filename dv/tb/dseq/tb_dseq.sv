@@ -11,6 +11,7 @@ module tb_dseq;
   localparam int MW = CM_DRBG_META_W;
   localparam int WATCHDOG = 1_500_000;
   localparam int FLR_LIMIT = 64;
+  localparam int GEN_END_LIMIT = 4;  // last output entry to the end of a generate
 
   // DUT PORTS
   logic           clk = 0;
@@ -167,6 +168,11 @@ module tb_dseq;
   item_t expect_q[N][$];
   int current;  // instance whose response has started, or -1
   longint flr_end[N];
+  longint last_push[N];  // cycle of the last output block of the running command, or -1
+  int raw_at_push[N];
+  int raw_taken;
+  int gen_ends;
+  int gen_end_max;
 
   // reference CTR_DRBG state
   logic [255:0] ref_key[N];
@@ -448,6 +454,7 @@ module tb_dseq;
         ded_arm[f] = 0;
         seed_fail_next[f] = 0;
         flr_end[f] = cycle;
+        last_push[f] = -1;
         if (seed_out[f]) begin
           for (int k = seed_wait.size() - 1; k >= 0; k--)
           if (seed_wait[k].inst == f) seed_wait.delete(k);
@@ -504,6 +511,10 @@ module tb_dseq;
                  cmds[i][0].tag
                  ));
           if (it.block) blocks_pushed++;
+          if (it.block && it.last) begin
+            last_push[i]   = cycle;
+            raw_at_push[i] = raw_taken;
+          end
           current = it.last ? -1 : i;
         end
       end
@@ -523,6 +534,18 @@ module tb_dseq;
         running[i]   = 0;
         evaluated[i] = 0;
         cmds_done++;
+        // Raw blocks go ahead of lane O, so each one taken meanwhile adds a cycle.
+        if (last_push[i] >= 0) begin
+          int delay = int'(cycle - last_push[i]);
+          checks++;
+          gen_ends++;
+          if (delay > gen_end_max) gen_end_max = delay;
+          if (delay > GEN_END_LIMIT + raw_taken - raw_at_push[i])
+            fail($sformatf(
+                 "instance %0d: generate ended %0d cycles after its last output block", i, delay
+                 ));
+          last_push[i] = -1;
+        end
         row_check.push_back(i);
       end
     end
@@ -688,6 +711,7 @@ module tb_dseq;
     end
 
     // raw results
+    if (dkat_dseq_valid && dseq_dkat_ready) raw_taken++;
     if (dseq_dkat_valid) begin
       checks++;
       if (raw_expect.size() == 0) fail("raw result with none expected");
@@ -1076,6 +1100,29 @@ module tb_dseq;
     check_quiet();
   endtask
 
+  // Update passes of other instances keep lane U full while short generates
+  // end in lane O.
+  task automatic test_gen_end();
+    instantiate_all(0, NF - 1);
+    seed_delay_max = 2;
+    for (int t = 0; t < 20_000; t++) begin
+      @(negedge clk);
+      for (int i = 0; i < NF; i++) begin
+        if (cmds[i].size() < 2) begin
+          if (i < 4) submit(i, CM_DRBG_OP_GEN, $urandom_range(16, 1));
+          else if ($urandom_range(1)) submit(i, CM_DRBG_OP_RESEED);
+          else submit(i, CM_DRBG_OP_GEN, 1, 0, 1);
+        end
+      end
+    end
+    wait_quiet();
+    $display("tb_dseq: %0d generate ends, the latest %0d cycles after the last output block",
+             gen_ends, gen_end_max);
+    checks++;
+    if (gen_ends < 1000) fail($sformatf("only %0d generate ends measured", gen_ends));
+    check_quiet();
+  endtask
+
   // Instances kept busy get a new generate whenever fewer than two are held.
   always @(negedge clk) begin
     for (int i = 0; i < NF; i++)
@@ -1093,6 +1140,7 @@ module tb_dseq;
       row_key[i] = '0;
       row_v[i]   = '0;
       flr_end[i] = -100;
+      last_push[i] = -1;
     end
     for (int b = 0; b < 4; b++) seed_buf[b] = '0;
     repeat (3) @(negedge clk);
@@ -1106,6 +1154,7 @@ module tb_dseq;
       "credit": test_credit();
       "raw": test_raw();
       "throughput": test_throughput();
+      "gen_end": test_gen_end();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (5) @(negedge clk);

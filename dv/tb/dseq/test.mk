@@ -1,4 +1,4 @@
-DSEQ_TESTS := basic gen_a random flr credit raw throughput
+DSEQ_TESTS := basic gen_a random flr credit raw throughput gen_end
 
 TESTS += $(addprefix dseq_,$(DSEQ_TESTS))
 
