@@ -296,6 +296,10 @@ The reseed interval is compared when the generate starts, so a write of
 RESEED_INTERVAL affects the generates that start after it. A generate that
 gets NO_ENTROPY leaves the state unchanged and gives no data.
 
+The counter stops at 2^48 - 1 instead of wrapping to zero, and a generate
+that finds it there reseeds whatever the interval. An interval of 2^48 - 1
+therefore reseeds after 2^48 - 2 generates, within the limit of SP 800-90A.
+
 The state store is read once for each pass that starts from the stored
 state: once by a reseed, once by a generate without additional input and no
 reseed due, and twice by any other generate. An instantiate reads no state,

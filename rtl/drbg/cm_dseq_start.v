@@ -110,7 +110,7 @@ module cm_dseq_start (
   reg                       eval_pr_q;
   reg                       eval_str_q;
   reg [ CM_DRBG_SLOT_W-1:0] eval_slot_q;
-  reg                       eval_due_q;  // reseed counter above the interval
+  reg                       eval_due_q;  // reseed counter above the interval or stopped
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,8 +132,9 @@ module cm_dseq_start (
         eval_pr_q <= dcmd_dseq_desc_pr;
         eval_str_q <= dcmd_dseq_desc_str;
         // The self-test instance never reseeds for the interval, so a rerun
-        // passes whatever RESEED_INTERVAL holds.
-        eval_due_q      <= count_q > dcmd_interval &&
+        // passes whatever RESEED_INTERVAL holds. A counter stopped at all ones
+        // reseeds whatever the interval, because it can no longer pass it.
+        eval_due_q      <= (count_q > dcmd_interval || &count_q) &&
             desc_instance_q != CM_DRBG_KAT_INST[CM_DRBG_INST_W-1:0];
       end
     end

@@ -112,8 +112,11 @@ module cm_dseq_table (
   wire [N-1:0] zero_hit = zero_valid ? one << zero_instance : {N{1'b0}};
 
   // The collector's increment reads the counter through one mux, a cycle
-  // after the block that ended the generate.
-  wire [CM_DRBG_CTR_W-1:0] col_count_next = count_q[col_instance] + 1'b1;
+  // after the block that ended the generate. It stops at all ones instead of
+  // wrapping to zero.
+  wire [CM_DRBG_CTR_W-1:0] col_count_now = count_q[col_instance];
+  wire col_count_full = &col_count_now;
+  wire [CM_DRBG_CTR_W-1:0] col_count_next = col_count_full ? col_count_now : col_count_now + 1'b1;
 
   integer i;
 

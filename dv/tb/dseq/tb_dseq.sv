@@ -346,7 +346,7 @@ module tb_dseq;
         end else if (ref_state[i] != CM_DRBG_IS_READY) begin
           status = CM_DRBG_ST_NOT_INST;
         end else begin
-          bit due = i != CM_DRBG_KAT_INST && ref_count[i] > c.interval;
+          bit due = i != CM_DRBG_KAT_INST && (ref_count[i] > c.interval || &ref_count[i]);
           bit reseed = c.op == CM_DRBG_OP_RESEED || c.pr || due;
           bit use_a = c.str;
           if (reseed) begin
@@ -383,7 +383,7 @@ module tb_dseq;
               end
               ref_v[i] = ref_v[i] + c.count;
               ref_update(i, a);
-              ref_count[i] = ref_count[i] + 1;
+              if (!(&ref_count[i])) ref_count[i] = ref_count[i] + 1;
             end
           end
         end
@@ -963,6 +963,22 @@ module tb_dseq;
       submit(i, CM_DRBG_OP_GEN, 1, 0, 1);
     end
     wait_quiet();
+    // The reseed counter stops at 2^48 - 1, and a generate that finds it
+    // there reseeds, except on the self-test instance. The counters are set
+    // from the bench rather than counted up.
+    submit(33, CM_DRBG_OP_INST);
+    wait_quiet();
+    dcmd_interval = '1;
+    for (int i = 0; i < 4; i++) begin
+      int inst = i == 3 ? 33 : i;
+      logic [47:0] start = '1 - 48'(2 - i % 3);
+      dut.u_table.count_q[inst] = start;
+      ref_count[inst] = start;
+      for (int g = 0; g < 3; g++) submit(inst, CM_DRBG_OP_GEN, 2, 0, g[0]);
+    end
+    wait_quiet();
+    checks++;
+    if (dut.u_table.count_q[33] !== '1) fail("reseed counter of instance 33 did not stop");
     check_quiet();
   endtask
 
