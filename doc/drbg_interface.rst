@@ -449,7 +449,9 @@ low from reset until the self-test ends, and ``cmd_ready`` rises within 2,000 cy
 When the self-test fails, ``kat_fail`` rises and stays high, an error event
 with cause 1 and instance 33 is given, and every command that is not a
 BAD_COMMAND is refused FAILED. Writing 1 to CTRL.KAT_RUN reruns the self-test
-when the engine is idle (STATUS.IDLE), and is ignored otherwise. A read of
+when the engine is idle (STATUS.IDLE) in the cycle after the write, and is
+ignored otherwise. A command whose last beat is taken in that cycle makes the
+engine busy. A read of
 STATUS taken in the cycle after a KAT_RUN write that starts a rerun already
 shows SELFTEST_BUSY. During a
 rerun ``cmd_ready`` and ``seed_rsp_ready`` are low and instance states are
@@ -703,7 +705,8 @@ register port and statistics.
    * - ``dcmd_idle``
      - out
      - 1
-     - no command held or being checked, and no refusal queued
+     - no command held or being checked, no port beat with ``cmd_eop`` taken
+       in this cycle, and no refusal queued
    * - ``dcmd_flr_done``
      - out
      - 33
@@ -724,7 +727,8 @@ We keep one parser for the command port and one for the test commands, so a
 command left open on the port when a self-test starts carries on after it.
 A parser writes the string beats of a command as they arrive, and a command
 is checked in the cycle after its last beat is taken. Outcomes, including
-BUSY, are judged at that check. A descriptor is written when the command is
+BUSY, are judged at that check. A rerun started in the cycle of the last beat
+would already be running at the check, so ``dcmd_idle`` is low in that cycle. A descriptor is written when the command is
 taken, a start reads it one cycle later, and a done frees the running
 position of the instance, so the waiting command becomes the head. A done
 for an instance that holds no command is ignored. While ``flr_req[f]`` is

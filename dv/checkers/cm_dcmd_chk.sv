@@ -149,6 +149,12 @@ module cm_dcmd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dkat_busy |-> !cmd_ready)
   else $error("cm_dcmd: command port ready during the self-test");
 
+  // A rerun starts only with the intake idle, so no port command can reach
+  // its check while the self-test runs.
+  a_no_check_in_selftest :
+  assert property (@(posedge clk) disable iff (!rst_n) port_close_valid |-> !dkat_busy)
+  else $error("cm_dcmd: port command checked during the self-test");
+
   a_flr_done_in_flr :
   assert property (@(posedge clk) disable iff (!rst_n) (dcmd_flr_done & ~flr_req) == '0)
   else $error("cm_dcmd: FLR done without its request");

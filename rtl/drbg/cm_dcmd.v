@@ -88,10 +88,10 @@ module cm_dcmd (
 
   // PARSERS
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the test parser's open flag and the port parser's drops are used.
-  wire port_open;
+  // Dropped test beats are not counted.
   wire kat_dropped;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire port_open;
   wire port_take;
   wire port_str_next;
   wire port_dropped;
@@ -291,7 +291,15 @@ module cm_dcmd (
   );
 
   assign dcmd_drsp_valid = !ref_empty;
-  assign dcmd_idle = held_none && ref_empty && !port_close_valid && !kat_close_valid;
+
+  // IDLE
+  // A port command whose last beat is taken now is checked in the next cycle,
+  // when a self-test rerun started now would already run. It therefore
+  // counts as held in the cycle its last beat is taken.
+  wire port_closing = port_take && cmd_eop && (port_open || cmd_sop);
+
+  assign dcmd_idle = held_none && ref_empty && !port_closing && !port_close_valid &&
+      !kat_close_valid;
 
   // REGISTERS
   cm_dcmd_regs u_regs (
