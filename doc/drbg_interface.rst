@@ -500,12 +500,15 @@ below are those of the register header.
      - RESEED_INTERVAL_LO
      - RW
      - 0x00010000
-     - reseed interval bits 31:0, in generate requests
+     - reseed interval bits 31:0, in generate requests, held in a shadow
+       until the next write of RESEED_INTERVAL_HI (a read returns the
+       shadow)
    * - 0x00C
      - RESEED_INTERVAL_HI
      - RW
      - 0
-     - reseed interval bits 47:32 in bits 15:0
+     - reseed interval bits 47:32 in bits 15:0, a write makes both halves
+       take effect together
    * - 0x010
      - SEED_TIMEOUT
      - RW
@@ -598,6 +601,8 @@ below are those of the register header.
      - instance i (0 to 32): bits 1:0 state (0 uninstantiated, 1 ready,
        2 failed), bits 3:2 commands held (0 to 2)
 
+The reseed interval is written low half first and then the high half, and a
+write of RESEED_INTERVAL_LO alone leaves the interval in use unchanged.
 Statistics of the self-test (instance 33) are not counted, except SEEDS_USED,
 ECC_SINGLE and ECC_DOUBLE. A reseed interval of zero makes every generate
 reseed. A seed timeout of zero ends a request in the cycle after it is sent.

@@ -78,22 +78,26 @@ module cm_dcmd_regs (
   wire read = take && !reg_write;
 
   // SETTINGS
+  // The low half of the interval waits in a shadow until the high half is
+  // written, so a change never shows half written.
   reg [CM_DRBG_CTR_W-1:0] interval_q;
+  reg [31:0] interval_lo_q;
   reg [CM_DRBG_TIMEOUT_W-1:0] timeout_q;
   reg kat_run_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interval_q <= CM_DRBG_INTERVAL_RESET;
-      timeout_q  <= CM_DRBG_TIMEOUT_RESET;
-      kat_run_q  <= 1'b0;
+      interval_lo_q <= CM_DRBG_INTERVAL_RESET[31:0];
+      timeout_q <= CM_DRBG_TIMEOUT_RESET;
+      kat_run_q <= 1'b0;
     end else begin
       kat_run_q <= write && (word == W_CTRL) && reg_wdata[0];
       if (write && word == W_INTERVAL_LO) begin
-        interval_q[31:0] <= reg_wdata;
+        interval_lo_q <= reg_wdata;
       end
       if (write && word == W_INTERVAL_HI) begin
-        interval_q[CM_DRBG_CTR_W-1:32] <= reg_wdata[CM_DRBG_CTR_W-33:0];
+        interval_q <= {reg_wdata[CM_DRBG_CTR_W-33:0], interval_lo_q};
       end
       if (write && word == W_SEED_TIMEOUT) begin
         timeout_q <= reg_wdata[CM_DRBG_TIMEOUT_W-1:0];
@@ -189,7 +193,7 @@ module cm_dcmd_regs (
       read_value[2:0] = {engine_idle, dkat_fail, dkat_busy || (kat_run_q && engine_idle)};
     end
     if (word == W_INTERVAL_LO) begin
-      read_value = interval_q[31:0];
+      read_value = interval_lo_q;
     end
     if (word == W_INTERVAL_HI) begin
       read_value[CM_DRBG_CTR_W-33:0] = interval_q[CM_DRBG_CTR_W-1:32];
