@@ -443,19 +443,19 @@ constant. The reseed interval never applies to instance 33, so a rerun
 passes whatever RESEED_INTERVAL holds. An instantiate of instance 33 starts
 it afresh even from the failed state, and a double error in row 33 therefore
 fails only the run that meets it. ``cmd_ready`` and ``seed_rsp_ready`` stay
-low from reset until the self-test ends, and ``cmd_ready`` rises within 2,000 cycles of the release of
-``rst_n``. ``reg_ready`` rises within four cycles of the release of ``rst_n``.
+low from reset until the self-test ends, and ``cmd_ready`` rises within 2,000
+cycles of the release of ``rst_n``. ``reg_ready`` rises within four cycles of
+the release of ``rst_n``.
 
 When the self-test fails, ``kat_fail`` rises and stays high, an error event
 with cause 1 and instance 33 is given, and every command that is not a
 BAD_COMMAND is refused FAILED. Writing 1 to CTRL.KAT_RUN reruns the self-test
 when the engine is idle (STATUS.IDLE) in the cycle after the write, and is
 ignored otherwise. A command whose last beat is taken in that cycle makes the
-engine busy. A read of
-STATUS taken in the cycle after a KAT_RUN write that starts a rerun already
-shows SELFTEST_BUSY. During a
-rerun ``cmd_ready`` and ``seed_rsp_ready`` are low and instance states are
-kept. A rerun that passes clears ``kat_fail``.
+engine busy. A read of STATUS taken in the cycle after a KAT_RUN write that
+starts a rerun already shows SELFTEST_BUSY. During a rerun ``cmd_ready`` and
+``seed_rsp_ready`` are low and instance states are kept. A rerun that passes
+clears ``kat_fail``.
 
 Errors
 ======
@@ -733,11 +733,11 @@ command left open on the port when a self-test starts carries on after it.
 A parser writes the string beats of a command as they arrive, and a command
 is checked in the cycle after its last beat is taken. Outcomes, including
 BUSY, are judged at that check. A rerun started in the cycle of the last beat
-would already be running at the check, so ``dcmd_idle`` is low in that cycle. A descriptor is written when the command is
-taken, a start reads it one cycle later, and a done frees the running
-position of the instance, so the waiting command becomes the head. A done
-for an instance that holds no command is ignored. While ``flr_req[f]`` is
-high, f holds no command.
+would already be running at the check, so ``dcmd_idle`` is low in that cycle.
+A descriptor is written when the command is taken, a start reads it one cycle
+later, and a done frees the running position of the instance, so the waiting
+command becomes the head. A done for an instance that holds no command is
+ignored. While ``flr_req[f]`` is high, f holds no command.
 
 String slots
 ^^^^^^^^^^^^
@@ -790,9 +790,9 @@ blocks, lane O for generate passes and one-beat responses (the output
 sequences). Lane U has priority, but the three update blocks that end a
 generate go ahead of it once lane O has issued the last output block of the
 pass. Lane O issues an output block only with a FIFO credit (32 at reset, one
-back per ``drsp_dseq_free``). It collects the
-pipeline output: output items go to ``cm_drsp``, update blocks are XORed with
-their data and written to the state store, raw blocks go to ``cm_dkat``.
+back per ``drsp_dseq_free``). It collects the pipeline output: output items go
+to ``cm_drsp``, update blocks are XORed with their data and written to the
+state store, raw blocks go to ``cm_dkat``.
 Blocks of an instance whose FLR started after they were issued are dropped at
 the output.
 
