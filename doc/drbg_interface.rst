@@ -296,6 +296,10 @@ The reseed interval is compared when the generate starts, so a write of
 RESEED_INTERVAL affects the generates that start after it. A generate that
 gets NO_ENTROPY leaves the state unchanged and gives no data.
 
+The counter stops at 2^48 - 1 instead of wrapping to zero, and a generate
+that finds it there reseeds whatever the interval. An interval of 2^48 - 1
+therefore reseeds after 2^48 - 2 generates, within the limit of SP 800-90A.
+
 The state store is read once for each pass that starts from the stored
 state: once by a reseed, once by a generate without additional input and no
 reseed due, and twice by any other generate. An instantiate reads no state,
@@ -454,18 +458,22 @@ all rows, and then the self-test runs through the real datapath:
 
 Every response must be OK and every output block must equal its stored
 constant. The reseed interval never applies to instance 33, so a rerun
-passes whatever RESEED_INTERVAL holds. ``cmd_ready`` and ``seed_rsp_ready`` stay low from reset until the
-self-test ends, and ``cmd_ready`` rises within 2,000 cycles of the release of
-``rst_n``. ``reg_ready`` rises within four cycles of the release of ``rst_n``.
+passes whatever RESEED_INTERVAL holds. An instantiate of instance 33 starts
+it afresh even from the failed state, and a double error in row 33 therefore
+fails only the run that meets it. ``cmd_ready`` and ``seed_rsp_ready`` stay
+low from reset until the self-test ends, and ``cmd_ready`` rises within 2,000
+cycles of the release of ``rst_n``. ``reg_ready`` rises within four cycles of
+the release of ``rst_n``.
 
 When the self-test fails, ``kat_fail`` rises and stays high, an error event
 with cause 1 and instance 33 is given, and every command that is not a
 BAD_COMMAND is refused FAILED. Writing 1 to CTRL.KAT_RUN reruns the self-test
-when the engine is idle (STATUS.IDLE), and is ignored otherwise. A read of
-STATUS taken in the cycle after a KAT_RUN write that starts a rerun already
-shows SELFTEST_BUSY. During a
-rerun ``cmd_ready`` and ``seed_rsp_ready`` are low and instance states are
-kept. A rerun that passes clears ``kat_fail``.
+when the engine is idle (STATUS.IDLE) in the cycle after the write, and is
+ignored otherwise. A command whose last beat is taken in that cycle makes the
+engine busy. A read of STATUS taken in the cycle after a KAT_RUN write that
+starts a rerun already shows SELFTEST_BUSY. During a rerun ``cmd_ready`` and
+``seed_rsp_ready`` are low and instance states are kept. A rerun that passes
+clears ``kat_fail``.
 
 Errors
 ======
@@ -510,12 +518,15 @@ below are those of the register header.
      - RESEED_INTERVAL_LO
      - RW
      - 0x00010000
-     - reseed interval bits 31:0, in generate requests
+     - reseed interval bits 31:0, in generate requests, held in a shadow
+       until the next write of RESEED_INTERVAL_HI (a read returns the
+       shadow)
    * - 0x00C
      - RESEED_INTERVAL_HI
      - RW
      - 0
-     - reseed interval bits 47:32 in bits 15:0
+     - reseed interval bits 47:32 in bits 15:0, a write makes both halves
+       take effect together
    * - 0x010
      - SEED_TIMEOUT
      - RW
@@ -609,6 +620,8 @@ below are those of the register header.
      - instance i (0 to 32): bits 1:0 state (0 uninstantiated, 1 ready,
        2 failed), bits 3:2 commands held (0 to 2)
 
+The reseed interval is written low half first and then the high half, and a
+write of RESEED_INTERVAL_LO alone leaves the interval in use unchanged.
 Statistics of the self-test (instance 33) are not counted, except SEEDS_USED,
 ECC_SINGLE and ECC_DOUBLE. A reseed interval of zero makes every generate
 reseed. A seed timeout of zero ends a request in the cycle after it is sent.
@@ -716,7 +729,8 @@ register port and statistics.
    * - ``dcmd_idle``
      - out
      - 1
-     - no command held or being checked, and no refusal queued
+     - no command held or being checked, no port beat with ``cmd_eop`` taken
+       in this cycle, and no refusal queued
    * - ``dcmd_flr_done``
      - out
      - 33
@@ -737,11 +751,12 @@ We keep one parser for the command port and one for the test commands, so a
 command left open on the port when a self-test starts carries on after it.
 A parser writes the string beats of a command as they arrive, and a command
 is checked in the cycle after its last beat is taken. Outcomes, including
-BUSY, are judged at that check. A descriptor is written when the command is
-taken, a start reads it one cycle later, and a done frees the running
-position of the instance, so the waiting command becomes the head. A done
-for an instance that holds no command is ignored. While ``flr_req[f]`` is
-high, f holds no command.
+BUSY, are judged at that check. A rerun started in the cycle of the last beat
+would already be running at the check, so ``dcmd_idle`` is low in that cycle.
+A descriptor is written when the command is taken, a start reads it one cycle
+later, and a done frees the running position of the instance, so the waiting
+command becomes the head. A done for an instance that holds no command is
+ignored. While ``flr_req[f]`` is high, f holds no command.
 
 String slots
 ^^^^^^^^^^^^
@@ -791,10 +806,12 @@ Starts commands round robin, keeps each instance's phase, reseed counter and
 state (uninstantiated, ready, failed), loads passes, and issues blocks to the
 AES pipeline from two lanes: lane U for update-only passes and raw self-test
 blocks, lane O for generate passes and one-beat responses (the output
-sequences). Lane U has priority. Lane O issues an output block only with a
-FIFO credit (32 at reset, one back per ``drsp_dseq_free``). It collects the
-pipeline output: output items go to ``cm_drsp``, update blocks are XORed with
-their data and written to the state store, raw blocks go to ``cm_dkat``.
+sequences). Lane U has priority, but the three update blocks that end a
+generate go ahead of it once lane O has issued the last output block of the
+pass. Lane O issues an output block only with a FIFO credit (32 at reset, one
+back per ``drsp_dseq_free``). It collects the pipeline output: output items go
+to ``cm_drsp``, update blocks are XORed with their data and written to the
+state store, raw blocks go to ``cm_dkat``.
 Blocks of an instance whose FLR started after they were issued are dropped at
 the output.
 
@@ -918,6 +935,9 @@ Port behaviour that the other units rely on:
   taken.
 - ``dseq_dkat_ready`` is low while an update pass holds lane U. Raw blocks
   go ahead of lane O.
+- The end of a generate on ``dseq_dcmd_done_valid`` comes at most four
+  cycles after its last output entry on ``dseq_drsp_valid``, and one cycle
+  later for each raw block taken in between.
 - ``dseq_idle`` is registered. It is high when no command runs, no pass is
   loaded, no zero write is owed and no block is in the pipeline.
 - ``dseq_err_valid`` follows the end of the load that met the double error
@@ -1306,5 +1326,8 @@ The other units must keep to these rules for the self-test to pass:
 - ``cm_dseq`` never reseeds instance 33 for the reseed interval, because
   the run expects exactly two seed requests (with RESEED_INTERVAL at zero
   every generate would reseed).
+- ``cm_dseq`` never answers FAILED to an instantiate of instance 33,
+  because a run that met a double error would otherwise fail every later
+  run.
 - ``cm_dcmd`` drops a test command that is still open when ``dkat_busy``
   falls, which happens only when the time limit ends a run.
