@@ -18,26 +18,33 @@ set libs [list \
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # FILE LIST
-set list_dir [file dirname [file normalize $file_list]]
+# A line "-F list" reads a nested list, whose paths are relative to it.
 set sources {}
 set includes {}
-set fh [open $file_list r]
-foreach line [split [read $fh] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
-    continue
-  }
-  if {[string match "+incdir+*" $line]} {
-    foreach dir [lrange [split $line +] 2 end] {
-      if {$dir ne ""} {
-        lappend includes [file join $list_dir $dir]
-      }
+proc read_list {file_list} {
+  global sources includes
+  set list_dir [file dirname [file normalize $file_list]]
+  set fh [open $file_list r]
+  foreach line [split [read $fh] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+      continue
     }
-  } else {
-    lappend sources [file join $list_dir $line]
+    if {[string match "+incdir+*" $line]} {
+      foreach dir [lrange [split $line +] 2 end] {
+        if {$dir ne ""} {
+          lappend includes [file join $list_dir $dir]
+        }
+      }
+    } elseif {[string match "-F *" $line]} {
+      read_list [file join $list_dir [string trim [string range $line 2 end]]]
+    } else {
+      lappend sources [file join $list_dir $line]
+    }
   }
+  close $fh
 }
-close $fh
+read_list $file_list
 
 # PORT CLASSES
 # Each output bit is "through" when an input port other than clk and rst_n
