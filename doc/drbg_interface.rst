@@ -304,8 +304,8 @@ The state store is read once for each pass that starts from the stored
 state: once by a reseed, once by a generate without additional input and no
 reseed due, and twice by any other generate. An instantiate reads no state,
 so a double error in its row is never seen by it. A reseed or generate of
-an uninstantiated instance, and any command of a failed instance, sends no
-seed request. When the seed source cannot keep up (for example prediction
+an uninstantiated instance, and any command of a failed instance other
+than the self-test's instantiate, sends no seed request. When the seed source cannot keep up (for example prediction
 resistance on every generate of every instance), commands that need a seed
 answer NO_ENTROPY.
 
