@@ -34,10 +34,13 @@ module cm_drsp_fifo (
 
   localparam DEPTH = CM_DRBG_FIFO_DEPTH;
   localparam AW = 5;
-  localparam ENTRY_W = CM_DRBG_BLOCK_W + CM_DRBG_TAG_W + 1 + CM_DRBG_STATUS_W + 1;
+  localparam FIELDS_W = CM_DRBG_TAG_W + 1 + CM_DRBG_STATUS_W + 1;
   localparam FLR_PAD = (1 << CM_DRBG_INST_W) - CM_DRBG_NFUNC;
 
-  reg [ENTRY_W-1:0] mem_q[0:DEPTH-1];
+  // Data and fields are kept apart so each array stays within the 4,096 bits
+  // that synthesis builds from flops.
+  reg [CM_DRBG_BLOCK_W-1:0] data_q[0:DEPTH-1];
+  reg [FIELDS_W-1:0] fields_q[0:DEPTH-1];
   reg [CM_DRBG_INST_W-1:0] inst_q[0:DEPTH-1];
   reg [DEPTH-1:0] discard_q;
   reg [AW-1:0] wr_ptr_q;
@@ -72,8 +75,9 @@ module cm_drsp_fifo (
 
   always @(posedge clk) begin
     if (push) begin
-      mem_q[wr_ptr_q]  <= {push_data, push_tag, push_last, push_status, push_block};
-      inst_q[wr_ptr_q] <= push_instance;
+      data_q[wr_ptr_q]   <= push_data;
+      fields_q[wr_ptr_q] <= {push_tag, push_last, push_status, push_block};
+      inst_q[wr_ptr_q]   <= push_instance;
     end
   end
 
@@ -101,7 +105,8 @@ module cm_drsp_fifo (
 
   // HEAD
   assign empty = (count_q == {(AW + 1) {1'b0}});
-  assign {head_data, head_tag, head_last, head_status, head_block} = mem_q[rd_ptr_q];
+  assign head_data = data_q[rd_ptr_q];
+  assign {head_tag, head_last, head_status, head_block} = fields_q[rd_ptr_q];
   assign head_instance = inst_q[rd_ptr_q];
   assign head_discard = discard_q[rd_ptr_q] || flr_ext[head_instance];
 
