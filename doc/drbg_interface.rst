@@ -421,7 +421,9 @@ FLR
 The host raises ``flr_req[f]`` and holds it until the engine raises
 ``flr_done[f]``. It then lowers ``flr_req[f]`` and the engine lowers
 ``flr_done[f]`` in the next cycle. Instance f is in FLR from the cycle
-``flr_req[f]`` rises until ``flr_done[f]`` falls. An FLR of f:
+``flr_req[f]`` rises until ``flr_done[f]`` falls. The engine registers
+``flr_req`` once at its input, so every unit sees a rise or a fall one cycle
+after the port, all units in the same cycle. An FLR of f:
 
 - drops f's commands that have not started, without responses;
 - ends f's running command without a response of its own;

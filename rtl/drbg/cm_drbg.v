@@ -178,6 +178,7 @@ module cm_drbg (
 
   // TOP
   wire                                      engine_idle;
+  reg  [                 CM_DRBG_NFUNC-1:0] flr_req_q;
   reg  [                 CM_DRBG_NFUNC-1:0] flr_done_q;
   reg                                       err_valid_q;
   reg  [                CM_DRBG_INST_W-1:0] err_instance_q;
@@ -193,17 +194,23 @@ module cm_drbg (
   // IDLE, FLR DONE AND ERROR EVENTS
   assign engine_idle = dcmd_idle & dseq_idle & dseed_idle & drsp_idle;
 
+  // The units see the FLR requests one cycle late and all in the same cycle,
+  // because the input arrives late in the cycle and fans out into the
+  // control of every unit. flr_done still falls in the cycle after flr_req.
   // A self-test failure and a double error never fall in one cycle, because
   // the self-test runs with every other instance idle and reports its own
   // double error one response later. The self-test event wins regardless.
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
+      flr_req_q      <= {CM_DRBG_NFUNC{1'b0}};
       flr_done_q     <= {CM_DRBG_NFUNC{1'b0}};
       err_valid_q    <= 1'b0;
       err_instance_q <= {CM_DRBG_INST_W{1'b0}};
       err_cause_q    <= {CM_DRBG_ERR_W{1'b0}};
     end else begin
-      flr_done_q  <= flr_req & dcmd_flr_done & dseq_flr_done & dseed_flr_done & drsp_flr_done;
+      flr_req_q <= flr_req;
+      flr_done_q  <= flr_req & flr_req_q & dcmd_flr_done & dseq_flr_done & dseed_flr_done &
+          drsp_flr_done;
       err_valid_q <= dkat_err_valid | dseq_err_valid;
       if (dkat_err_valid) begin
         err_instance_q <= CM_DRBG_KAT_INST[CM_DRBG_INST_W-1:0];
@@ -237,7 +244,7 @@ module cm_drbg (
       .reg_wdata               (reg_wdata),
       .reg_rvalid              (reg_rvalid),
       .reg_rdata               (reg_rdata),
-      .flr_req                 (flr_req),
+      .flr_req                 (flr_req_q),
       .flr_done                (flr_done_q),
       .dkat_dcmd_valid         (dkat_dcmd_valid),
       .dcmd_dkat_ready         (dcmd_dkat_ready),
@@ -288,7 +295,7 @@ module cm_drbg (
   cm_dseq u_dseq (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
-      .flr_req                 (flr_req),
+      .flr_req                 (flr_req_q),
       .dcmd_dseq_pend          (dcmd_dseq_pend),
       .dseq_dcmd_start_valid   (dseq_dcmd_start_valid),
       .dseq_dcmd_start_instance(dseq_dcmd_start_instance),
@@ -394,7 +401,7 @@ module cm_drbg (
   cm_dseed u_dseed (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
-      .flr_req                 (flr_req),
+      .flr_req                 (flr_req_q),
       .seed_req_valid          (seed_req_valid),
       .seed_req_ready          (seed_req_ready),
       .seed_req_instance       (seed_req_instance),
@@ -436,7 +443,7 @@ module cm_drbg (
   cm_drsp u_drsp (
       .clk               (clk),
       .rst_n             (rst_sync_n),
-      .flr_req           (flr_req),
+      .flr_req           (flr_req_q),
       .rsp_valid         (rsp_valid),
       .rsp_ready         (rsp_ready),
       .rsp_data          (rsp_data),
