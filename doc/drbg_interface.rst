@@ -296,6 +296,19 @@ The reseed interval is compared when the generate starts, so a write of
 RESEED_INTERVAL affects the generates that start after it. A generate that
 gets NO_ENTROPY leaves the state unchanged and gives no data.
 
+The counter stops at 2^48 - 1 instead of wrapping to zero, and a generate
+that finds it there reseeds whatever the interval. An interval of 2^48 - 1
+therefore reseeds after 2^48 - 2 generates, within the limit of SP 800-90A.
+
+The state store is read once for each pass that starts from the stored
+state: once by a reseed, once by a generate without additional input and no
+reseed due, and twice by any other generate. An instantiate reads no state,
+so a double error in its row is never seen by it. A reseed or generate of
+an uninstantiated instance, and any command of a failed instance other
+than the self-test's instantiate, sends no seed request. When the seed source cannot keep up (for example prediction
+resistance on every generate of every instance), commands that need a seed
+answer NO_ENTROPY.
+
 An instantiate of a ready instance starts a fresh instance. A NO_ENTROPY
 answer to it leaves the old state in place. A failed instance answers
 FAILED to instantiate, reseed and generate, and only uninstantiate or an FLR
@@ -307,7 +320,8 @@ Command checks
 A beat taken with no command open starts a command if ``cmd_sop`` is high,
 and is dropped without response (counted in DROPPED_BEATS) if it is low. Every
 later beat belongs to the open command until a beat with ``cmd_eop`` closes it.
-``cmd_sop`` is ignored on those beats. Beats after the fourth are dropped. When
+``cmd_sop`` is ignored on those beats. Beats after the fourth are dropped
+without counting in DROPPED_BEATS, and the command is a BAD_COMMAND. When
 a command closes, it is checked in this order and the first rule that applies
 gives its outcome:
 
@@ -337,20 +351,26 @@ Ordering
   its instance starts within 33 command starts of other instances. A
   command starts when its instance is picked to run it.
 - Two commands of one instance are allowed, one running and one waiting. A
-  third is refused BUSY, so a busy instance never holds up the command port
-  for the others. A command is held from its check until the engine has
-  finished it: a generate when its last Update is written, any other
-  command when its one-beat response is issued. Seen from the ports, a
-  command ends no earlier than the cycle in which at most 34 of its response
-  beats remain to be taken, and no later than 32 cycles after its last beat
-  is taken. A command that closes inside that window may be refused BUSY or
-  taken.
+  third is refused BUSY, so a busy instance does not hold up the command
+  port for the others. A command is held from its check until the engine has
+  finished it: a generate that gives data when its last Update is written,
+  any other command when its one-beat response is issued. Seen from the
+  ports, a command ends no earlier than the cycle in which at most 34 of its
+  response beats remain to be taken, and no later than 32 cycles after its
+  last beat is taken. A command that closes inside that window may be
+  refused BUSY or taken.
 - The state of an instance is written when its command ends, so a change
   made from outside to the state store (a test injecting an error) must wait
-  until STATUS.IDLE is high. ``cmd_ready`` falls only during reset and self-test, while
-  a string beat is written behind a sequencer read of the string store, or
-  when the refusal queue (four entries) is full. A command still being
-  checked counts as a refusal for this purpose.
+  until STATUS.IDLE is high.
+- ``cmd_ready`` falls only during reset and self-test, while a string beat
+  is written behind a sequencer read of the string store, or when the
+  refusal queue (four entries) is full. A command still being checked
+  counts as a refusal for this purpose. Refusals leave only at response
+  boundaries, taking turns with responses from the FIFO, so a stream of
+  refusals can hold the command port for as long as four responses take.
+- The first beat of a generate without additional input, with the engine
+  idle and no reseed due, leaves within 64 cycles of the command's last
+  beat.
 
 Seeds
 =====
@@ -361,21 +381,39 @@ most four requests are outstanding at once. A request carries the instance's
 generation bit, which flips with every request the instance sends. The
 requests of different instances may be answered in any order.
 
+A request cancelled by an FLR stays outstanding until its last beat has been
+taken or its timeout has passed, and its answer is dropped. The instance
+sends its next request only after that, so both limits hold at the port
+whenever FLRs come.
+
 An answer is three beats with status OK and ``seed_rsp_last`` on the third,
 or one beat with a status other than OK and ``seed_rsp_last`` high. The beats
 of one answer are consecutive transfers on the port. ``seed_rsp_ready`` is
 high whenever the engine is out of reset and not in self-test.
 
-An answer is taken only when its instance has a request outstanding and its
-generation bit matches. Every other beat is dropped and counted in
-SEED_LATE. A request that has not received its last beat within SEED_TIMEOUT
-cycles after it was sent ends: the command fails NO_ENTROPY and the rest of
-its answer is dropped as late. An answer with a status other than OK also
+An answer is taken only when its instance has a request outstanding that
+was not cancelled, and its generation bit matches. Every other beat is
+dropped and counted in SEED_LATE. A request that has not received its last
+beat within SEED_TIMEOUT cycles after it was sent ends: the command fails
+NO_ENTROPY and the rest of its answer is dropped as late. An answer with a status other than OK also
 fails the command NO_ENTROPY.
 
 A seed is XORed with the string and used by exactly one Update, and its
 buffer is cleared when that Update has taken it. Seeds are never cached or
 reused.
+
+With a single generation bit, a late answer to the request two requests back
+carries the same bit as the current request and would be taken as its
+answer. The engine therefore relies on these duties of every seed source:
+
+- it answers the requests of one instance in the order it took them;
+- it never answers a request after it has answered a newer request of the
+  same instance;
+- it is reset together with the engine.
+
+Even then, a stale answer can match when two requests of one instance in a
+row have timed out unanswered. Its seed was never used for the requests
+that timed out, so it still goes to exactly one Update.
 
 FLR
 ===
@@ -383,13 +421,21 @@ FLR
 The host raises ``flr_req[f]`` and holds it until the engine raises
 ``flr_done[f]``. It then lowers ``flr_req[f]`` and the engine lowers
 ``flr_done[f]`` in the next cycle. Instance f is in FLR from the cycle
-``flr_req[f]`` rises until ``flr_done[f]`` falls. An FLR of f:
+``flr_req[f]`` rises until ``flr_done[f]`` falls. The engine registers
+``flr_req`` once at its input, so every unit sees a rise or a fall one cycle
+after the port, all units in the same cycle. An FLR of f:
 
 - drops f's commands that have not started, without responses;
-- ends f's running command. If its response has started on the port, one
-  beat with ``rsp_last`` high and status ABORTED (data zero) ends it.
-  Otherwise the command ends with no response;
+- ends f's running command without a response of its own;
 - discards f's output blocks in the pipeline and in the output FIFO;
+- ends a response of f that has started but not finished on the port with
+  one beat with ``rsp_last`` high and status ABORTED (data zero). A response
+  has started when a beat of it other than the last has entered the output
+  stage of two beats behind the port, and it has finished when its last beat
+  has. Beats of f already in that stage, at most two, are still delivered
+  after ``flr_req[f]`` rises, so the port shows at most two more beats of the
+  response and then the ABORTED beat, and a one-beat response in the stage
+  is delivered with no ABORTED beat after it;
 - cancels f's seed request (its answer is then late) and clears any seed
   buffer held for f;
 - zeroes f's state and leaves f uninstantiated (also from failed).
@@ -413,18 +459,23 @@ all rows, and then the self-test runs through the real datapath:
    input, generate of 2 blocks with additional input.
 
 Every response must be OK and every output block must equal its stored
-constant. ``cmd_ready`` and ``seed_rsp_ready`` stay low from reset until the
-self-test ends, and ``cmd_ready`` rises within 2,000 cycles of the release of
-``rst_n``. ``reg_ready`` rises within four cycles of the release of ``rst_n``.
+constant. The reseed interval never applies to instance 33, so a rerun
+passes whatever RESEED_INTERVAL holds. An instantiate of instance 33 starts
+it afresh even from the failed state, and a double error in row 33 therefore
+fails only the run that meets it. ``cmd_ready`` and ``seed_rsp_ready`` stay
+low from reset until the self-test ends, and ``cmd_ready`` rises within 2,000
+cycles of the release of ``rst_n``. ``reg_ready`` rises within four cycles of
+the release of ``rst_n``.
 
 When the self-test fails, ``kat_fail`` rises and stays high, an error event
 with cause 1 and instance 33 is given, and every command that is not a
 BAD_COMMAND is refused FAILED. Writing 1 to CTRL.KAT_RUN reruns the self-test
-when the engine is idle (STATUS.IDLE), and is ignored otherwise. A read of
-STATUS taken in the cycle after a KAT_RUN write that starts a rerun already
-shows SELFTEST_BUSY. During a
-rerun ``cmd_ready`` and ``seed_rsp_ready`` are low and instance states are
-kept. A rerun that passes clears ``kat_fail``.
+when the engine is idle (STATUS.IDLE) in the cycle after the write, and is
+ignored otherwise. A command whose last beat is taken in that cycle makes the
+engine busy. A read of STATUS taken in the cycle after a KAT_RUN write that
+starts a rerun already shows SELFTEST_BUSY. During a rerun ``cmd_ready`` and
+``seed_rsp_ready`` are low and instance states are kept. A rerun that passes
+clears ``kat_fail``.
 
 Errors
 ======
@@ -469,12 +520,15 @@ below are those of the register header.
      - RESEED_INTERVAL_LO
      - RW
      - 0x00010000
-     - reseed interval bits 31:0, in generate requests
+     - reseed interval bits 31:0, in generate requests, held in a shadow
+       until the next write of RESEED_INTERVAL_HI (a read returns the
+       shadow)
    * - 0x00C
      - RESEED_INTERVAL_HI
      - RW
      - 0
-     - reseed interval bits 47:32 in bits 15:0
+     - reseed interval bits 47:32 in bits 15:0, a write makes both halves
+       take effect together
    * - 0x010
      - SEED_TIMEOUT
      - RW
@@ -529,7 +583,8 @@ below are those of the register header.
      - SEEDS_USED
      - R
      - 0
-     - seeds taken by an Update
+     - seed buffers released by the sequencer, after their Update or after
+       a double error
    * - 0x068
      - SEED_FAILS
      - R
@@ -567,6 +622,8 @@ below are those of the register header.
      - instance i (0 to 32): bits 1:0 state (0 uninstantiated, 1 ready,
        2 failed), bits 3:2 commands held (0 to 2)
 
+The reseed interval is written low half first and then the high half, and a
+write of RESEED_INTERVAL_LO alone leaves the interval in use unchanged.
 Statistics of the self-test (instance 33) are not counted, except SEEDS_USED,
 ECC_SINGLE and ECC_DOUBLE. A reseed interval of zero makes every generate
 reseed. A seed timeout of zero ends a request in the cycle after it is sent.
@@ -674,7 +731,8 @@ register port and statistics.
    * - ``dcmd_idle``
      - out
      - 1
-     - no command held or being checked, and no refusal queued
+     - no command held or being checked, no port beat with ``cmd_eop`` taken
+       in this cycle, and no refusal queued
    * - ``dcmd_flr_done``
      - out
      - 33
@@ -695,11 +753,12 @@ We keep one parser for the command port and one for the test commands, so a
 command left open on the port when a self-test starts carries on after it.
 A parser writes the string beats of a command as they arrive, and a command
 is checked in the cycle after its last beat is taken. Outcomes, including
-BUSY, are judged at that check. A descriptor is written when the command is
-taken, a start reads it one cycle later, and a done frees the running
-position of the instance, so the waiting command becomes the head. A done
-for an instance that holds no command is ignored. While ``flr_req[f]`` is
-high, f holds no command.
+BUSY, are judged at that check. A rerun started in the cycle of the last beat
+would already be running at the check, so ``dcmd_idle`` is low in that cycle.
+A descriptor is written when the command is taken, a start reads it one cycle
+later, and a done frees the running position of the instance, so the waiting
+command becomes the head. A done for an instance that holds no command is
+ignored. While ``flr_req[f]`` is high, f holds no command.
 
 String slots
 ^^^^^^^^^^^^
@@ -749,10 +808,12 @@ Starts commands round robin, keeps each instance's phase, reseed counter and
 state (uninstantiated, ready, failed), loads passes, and issues blocks to the
 AES pipeline from two lanes: lane U for update-only passes and raw self-test
 blocks, lane O for generate passes and one-beat responses (the output
-sequences). Lane U has priority. Lane O issues an output block only with a
-FIFO credit (32 at reset, one back per ``drsp_dseq_free``). It collects the
-pipeline output: output items go to ``cm_drsp``, update blocks are XORed with
-their data and written to the state store, raw blocks go to ``cm_dkat``.
+sequences). Lane U has priority, but the three update blocks that end a
+generate go ahead of it once lane O has issued the last output block of the
+pass. Lane O issues an output block only with a FIFO credit (32 at reset, one
+back per ``drsp_dseq_free``). It collects the pipeline output: output items go
+to ``cm_drsp``, update blocks are XORed with their data and written to the
+state store, raw blocks go to ``cm_dkat``.
 Blocks of an instance whose FLR started after they were issued are dropped at
 the output.
 
@@ -863,8 +924,9 @@ written, and an uninstantiate answers OK after its zero write.
 
 Port behaviour that the other units rely on:
 
-- Strings are read with ``dseq_dcmd_str_slot`` = ``{instance, which}``,
-  where ``which`` is bit 0 of ``dcmd_dseq_desc_slot``.
+- Strings are read with ``dseq_dcmd_str_slot`` = ``dcmd_dseq_desc_slot``,
+  the whole slot of the descriptor, because the intake moves slots between
+  instances.
 - ``dseq_dseed_sel`` stays on the seed's buffer for the whole load, and
   ``dseed_dseq_seed`` must follow it in the same cycle. The seed is 384 bits
   with its first beat in bits 383:256, like a string.
@@ -875,6 +937,9 @@ Port behaviour that the other units rely on:
   taken.
 - ``dseq_dkat_ready`` is low while an update pass holds lane U. Raw blocks
   go ahead of lane O.
+- The end of a generate on ``dseq_dcmd_done_valid`` comes at most four
+  cycles after its last output entry on ``dseq_drsp_valid``, and one cycle
+  later for each raw block taken in between.
 - ``dseq_idle`` is registered. It is high when no command runs, no pass is
   loaded, no zero write is owed and no block is in the pipeline.
 - ``dseq_err_valid`` follows the end of the load that met the double error
@@ -1003,7 +1068,8 @@ and V together with ``dstate_dseq_rd_double``, and counts only as a double
 error even when other words had single errors.
 
 A testbench injects errors by flipping bits of the macro models at
-``<instance>.g_ram[r].u_ram.g_macro_64x256.u_macro.mem[row]``. Nothing in
+``<instance>.g_ram[m].u_ram.g_macro_64x256.u_macro.mem[row]``, where m is the
+RAM (0 or 1) and the row is the instance. Nothing in
 the design itself can corrupt a row.
 
 Seed fetch (cm_dseed)
@@ -1018,7 +1084,8 @@ Requests of instance 33 go to ``cm_dkat`` instead of the port
 ``dseed_flr_done[f]``: f's request cancelled and its buffer cleared.
 
 Each buffer holds one request from the time it is picked until its seed is
-released or its failure is reported.
+released or its failure is reported. A request cancelled by an FLR keeps its
+buffer until the source is done with it.
 
 .. list-table::
    :header-rows: 1
@@ -1035,29 +1102,38 @@ released or its failure is reported.
      - seed complete or request failed, end not yet reported
    * - full
      - seed reported, held until the sequencer releases it
-   * - orphan
-     - seed cleared by an FLR, waiting for a late release or the end of the
-       FLR
+   * - cancelled
+     - zero, request cancelled by an FLR while in the output register
+   * - draining
+     - zero, cancelled request sent, its timer runs and its beats are dropped
 
 A request is picked round robin among the instances whose want bit is set
 and that have no request outstanding, when a buffer is free and the output
-register is empty or being taken. The picked instance's want bit is cleared
-and its generation bit flips. A request for instance 33 is given to the
-self-test on ``dseed_dkat_req_valid`` for one cycle and counts as sent in that
-cycle.
+register is empty or being taken. A buffer in any state but free and full
+counts as a request outstanding for its instance. The picked instance's want
+bit is cleared and its generation bit flips. A request for instance 33 is
+given to the self-test on ``dseed_dkat_req_valid`` for one cycle and counts
+as sent in that cycle.
 
 Answer beats are registered before they are judged. A beat is taken into a
 buffer when the buffer is open, its instance and generation bit match, and
 the instance is not in FLR. Port beats never match instance 33, and self-test
 beats are taken only while ``dkat_busy`` is high. Every port beat that is not
-taken pulses ``dseed_stat_late``. Self-test beats are never counted. The
-first beat goes to bits 383:256 of the seed and the third to bits 127:0.
+taken pulses ``dseed_stat_late``, the beats of a draining buffer's answer
+included. Self-test beats are never counted. The first beat goes to bits
+383:256 of the seed and the third to bits 127:0.
 
 The timer is loaded with ``dcmd_seed_timeout`` when the request is taken and
 counts down once per cycle. A last beat judged in the cycle the timer reads
 zero still completes the seed, and otherwise the request fails in that cycle.
 A last beat taken on the port within SEED_TIMEOUT cycles of the request is
 therefore always in time.
+
+Requests of instance 33 have no timeout, because SEED_TIMEOUT may be as
+small as zero while the self-test answers a few cycles after the request,
+and ``cm_dkat`` has a time limit of its own. Such a request fails instead in
+a cycle in which ``dkat_busy`` is low and no beat completes it, so a run that
+ends before its answer does not keep the buffer.
 
 A request fails on a beat with a status other than OK, on the timeout, and on
 an answer of the wrong shape. The wrong shape is a last beat as first or
@@ -1070,23 +1146,49 @@ cycle its end is reported.
 Ends are reported one per cycle, lowest buffer first, on registered outputs.
 A completed seed is reported with its buffer and stays there until
 ``dseq_dseed_rel_valid`` names the buffer, which zeroes it, frees it and
-pulses ``dseed_stat_used``. A release of a buffer that holds no seed is
-ignored.
+pulses ``dseed_stat_used``. A release of a buffer that is not full is
+ignored, whether the buffer is free or reserved for another request.
 
-An FLR of f clears f's want bit, frees and zeroes the buffer of f's request
-whatever its state, and reports no end for it. The generation bit is kept, so
-a late answer to the cancelled request cannot match f's next one. A request
-already in the output register is still sent, because valid must stay up,
-and its answer is late. A seed of f that was reported but not released is
-zeroed and its buffer becomes an orphan, which is freed by a release or when
-``flr_req[f]`` falls. The sequencer can therefore release it in the FLR cycle
-or later, but no later than raising ``dseq_flr_done[f]``.
+An FLR of f clears f's want bit and reports no end for f's request. In the
+first cycle of the FLR, every buffer of f is zeroed and changes state as
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - state after the first FLR cycle
+   * - wait
+     - cancelled, or draining when the request is taken in that cycle
+   * - open
+     - draining, or free when a last beat of the answer is judged in that
+       cycle or the timer reads zero
+   * - ended, full
+     - free
+
+A cancelled or draining buffer keeps its state through a later FLR of f.
+A cancelled request is still sent, because valid must stay up, and becomes
+draining with its timer loaded when it is taken. A draining buffer is freed
+when a beat with f's instance, the request's generation bit and
+``seed_rsp_last`` high is judged, whatever its status, or when its timer
+reads zero. Until then f has a request outstanding and sends no other, so
+the limits of section "Seeds" hold at the port. The generation bit is kept,
+so a late answer to the cancelled request cannot match f's next one.
+
+The sequencer releases a seed of f no later than the first cycle of the FLR.
+A release in that cycle is the same free as the FLR's and pulses
+``dseed_stat_used``. The buffer can be picked again only from the next
+cycle, so a release meant for f cannot reach it once it has another owner.
+
 ``dseed_flr_done[f]`` is high while ``flr_req[f]`` is high and f has no want
-bit and no buffer other than an orphan.
+bit and no buffer in the wait, open, ended or full state. It does not wait
+for a cancelled or draining buffer, which holds nothing of f.
 
 ``dseed_idle`` is high when no want bit is set, no request is in the output
-register and every buffer is free. ``seed_rsp_ready`` is high from the cycle
-after reset except while ``dkat_busy`` is high.
+register and every buffer is free. A cancelled or draining buffer therefore
+keeps STATUS.IDLE low until its answer has ended or it has timed out.
+``seed_rsp_ready`` is high from the cycle after reset except while
+``dkat_busy`` is high.
 
 Response (cm_drsp)
 ------------------
@@ -1226,5 +1328,8 @@ The other units must keep to these rules for the self-test to pass:
 - ``cm_dseq`` never reseeds instance 33 for the reseed interval, because
   the run expects exactly two seed requests (with RESEED_INTERVAL at zero
   every generate would reseed).
+- ``cm_dseq`` never answers FAILED to an instantiate of instance 33,
+  because a run that met a double error would otherwise fail every later
+  run.
 - ``cm_dcmd`` drops a test command that is still open when ``dkat_busy``
   falls, which happens only when the time limit ends a run.

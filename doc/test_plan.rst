@@ -113,6 +113,13 @@ Top level
        the write on RX takes its words at once or gets the reset flag, a
        read behind it gets no word the zeroize destroyed, and at least one
        read gets the reset flag
+   * - named_kat_drain
+     - a known-answer rerun written while finished windows wait in the
+       conditioner, held for 2,000 cycles with no function active and then
+       released by one VF's 2-DW reads: header bit 19 of 1-DW reads sent
+       every 5 to 20 cycles reads 1 up to the release, falls once while the
+       test runs and reads 1 once CND_STATUS shows the pass, and CND_DIGESTS
+       shows drained digests reaching a pool before the pass
 
 A VF's weighted share is the number of bytes delivered to all VFs in the
 window, times the VF's weight, over the sum of the weights of the VFs that
@@ -991,7 +998,10 @@ which every bench that reads ``units.f`` binds. The held-read bench binds
 the second file too, so the held-read, top-level, named, ring and recovery
 tests check them as well. The reference models of the error queue and
 of the round robin are written once, in ``dv/checkers/cm_formal_ref.svh``,
-and both the proof wrappers and the SVA include them.
+and both the proof wrappers and the SVA include them. The error-queue proof
+and its SVA also share the reference instance
+(``dv/checkers/cm_formal_errq_ref.svh``), and the two cache proofs share the
+cache instance (``dv/formal/atc_cache.svh``).
 
 Most units are proved at the size the design uses. The FIFO is proved at
 8 bits and 4 entries. The held-read tracker is proved on a copy of ``rtl``

@@ -110,7 +110,7 @@ module cm_dseq_start (
   reg                       eval_pr_q;
   reg                       eval_str_q;
   reg [ CM_DRBG_SLOT_W-1:0] eval_slot_q;
-  reg                       eval_due_q;  // reseed counter above the interval
+  reg                       eval_due_q;  // reseed counter above the interval or stopped
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,10 +128,14 @@ module cm_dseq_start (
       eval_q          <= desc_due_q && dcmd_dseq_desc_valid && !flr[desc_instance_q];
       if (desc_due_q) begin
         eval_instance_q <= desc_instance_q;
-        eval_op_q       <= dcmd_dseq_desc_op;
-        eval_pr_q       <= dcmd_dseq_desc_pr;
-        eval_str_q      <= dcmd_dseq_desc_str;
-        eval_due_q      <= count_q > dcmd_interval;
+        eval_op_q <= dcmd_dseq_desc_op;
+        eval_pr_q <= dcmd_dseq_desc_pr;
+        eval_str_q <= dcmd_dseq_desc_str;
+        // The self-test instance never reseeds for the interval, so a rerun
+        // passes whatever RESEED_INTERVAL holds. A counter stopped at all ones
+        // reseeds whatever the interval, because it can no longer pass it.
+        eval_due_q      <= (count_q > dcmd_interval || &count_q) &&
+            desc_instance_q != CM_DRBG_KAT_INST[CM_DRBG_INST_W-1:0];
       end
     end
   end
@@ -153,6 +157,7 @@ module cm_dseq_start (
   wire [CM_DRBG_ISTATE_W-1:0] istate = istate_flat[eval_instance_q*CM_DRBG_ISTATE_W+:CM_DRBG_ISTATE_W];
   wire failed = istate == CM_DRBG_IS_FAILED;
   wire ready = istate == CM_DRBG_IS_READY;
+  wire selftest = eval_instance_q == CM_DRBG_KAT_INST[CM_DRBG_INST_W-1:0];
   reg seed_want;
 
   always @(*) begin
@@ -166,7 +171,9 @@ module cm_dseq_start (
         dec_zero = 1'b1;
       end
       CM_DRBG_OP_INST: begin
-        if (failed) begin
+        // A double error in row 33 must not stop every later self-test, so
+        // the self-test instance starts afresh even when it has failed.
+        if (failed && !selftest) begin
           dec_status = CM_DRBG_ST_FAILED;
         end else begin
           dec_phase = CM_DSEQ_PH_SEED;
