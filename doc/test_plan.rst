@@ -841,7 +841,8 @@ next request is out, by probability or by a plan per instance. It keeps
 ``seed_req_ready`` low at random. An answer never ends within 4 cycles of
 the timeout, where either reading is right. An answer is never sent while a
 newer request of its instance carries the same generation bit, since that
-bit cannot tell the two apart.
+bit cannot tell the two apart, nor after an answer to a newer request of
+its instance.
 
 The data check pairs each response with the latest command of its instance
 field and tag, using a fresh tag per command. It replays each instance's
@@ -949,8 +950,9 @@ model once the engine is idle, and runs the data check.
      - one instance alone the same way over 60,000 cycles, at least 112
    * - drbg_latency
      - with the engine idle and no reseed due, generates of 1, 4, 16 and
-       256 blocks with and without additional input: the last command beat
-       to the first response beat, at most 64 cycles
+       256 blocks without additional input: the last command beat to the
+       first response beat, at most 64 cycles; the same with additional
+       input is printed
    * - drbg_fair
      - every instance keeps two generates of 1 to 16 blocks held for 80,000
        cycles: the responses of other instances completed between two

@@ -64,6 +64,7 @@ module cm_drbg_seed_src
   // Newest request of each instance, for the generation-bit rule
   int newest_seq[NF];
   bit newest_gen[NF];
+  int answered_seq[NF];  // newest request answered
 
   initial begin
     log_fd = $fopen(LOG, "w");
@@ -77,6 +78,7 @@ module cm_drbg_seed_src
     for (int f = 0; f < NF; f++) begin
       seq[f] = 0;
       newest_seq[f] = -1;
+      answered_seq[f] = -1;
     end
   end
 
@@ -131,6 +133,7 @@ module cm_drbg_seed_src
         for (int f = 0; f < NF; f++) begin
           seq[f] = 0;
           newest_seq[f] = -1;
+          answered_seq[f] = -1;
         end
       end
       in_reset = 1;
@@ -184,9 +187,11 @@ module cm_drbg_seed_src
         pick = -1;
         foreach (pending[k]) begin
           // The generation bit cannot tell this answer from one for a request
-          // two back, so an answer that stale is never sent
-          if (newest_seq[pending[k].inst] >= pending[k].seq + 2 &&
-              newest_gen[pending[k].inst] == pending[k].gen) begin
+          // two back, so an answer that stale is never sent, nor one older
+          // than an answer already sent for its instance
+          if ((newest_seq[pending[k].inst] >= pending[k].seq + 2 &&
+               newest_gen[pending[k].inst] == pending[k].gen) ||
+              answered_seq[pending[k].inst] > pending[k].seq) begin
             pending.delete(k);
             break;
           end
@@ -195,6 +200,7 @@ module cm_drbg_seed_src
         if (pick >= 0) begin
           active = pending[pick];
           pending.delete(pick);
+          answered_seq[active.inst] = active.seq;
           sending = 1;
           beat = 0;
           for (int w = 0; w < 12; w++) seed[32*w+:32] = $urandom();
