@@ -276,10 +276,6 @@ module cm_dseq_load (
       sh_u_instance <= grant_index;
       sh_u_kind     <= pick_kind;
       sh_u_tag      <= tag_flat[grant_index*CM_DRBG_TAG_W+:CM_DRBG_TAG_W];
-      if (!pick_state) begin
-        sh_u_key <= {CM_DRBG_KEY_W{1'b0}};
-        sh_u_v   <= {BW{1'b0}};
-      end
     end
     if (pick && pick_o) begin
       sh_o_instance <= grant_index;
@@ -287,10 +283,18 @@ module cm_dseq_load (
       sh_o_tag      <= tag_flat[grant_index*CM_DRBG_TAG_W+:CM_DRBG_TAG_W];
       sh_o_count    <= count_flat[grant_index*CM_DRBG_COUNT_W+:CM_DRBG_COUNT_W];
       sh_o_status   <= status_flat[grant_index*CM_DRBG_STATUS_W+:CM_DRBG_STATUS_W];
-      if (!pick_state) begin
-        sh_o_key <= {CM_DRBG_KEY_W{1'b0}};
-        sh_o_v   <= {BW{1'b0}};
-      end
+    end
+
+    // A pass that reads no state starts from a zero key and V. They are
+    // written in the cycle after the pick, which is never later than the
+    // load's end, to keep the round robin off the enable of 384 flops.
+    if (busy_q && first_q && !need_state_q && fill_u) begin
+      sh_u_key <= {CM_DRBG_KEY_W{1'b0}};
+      sh_u_v   <= {BW{1'b0}};
+    end
+    if (busy_q && first_q && !need_state_q && fill_o) begin
+      sh_o_key <= {CM_DRBG_KEY_W{1'b0}};
+      sh_o_v   <= {BW{1'b0}};
     end
     if (busy_q && state_now && fill_u) begin
       sh_u_key <= dstate_dseq_rd_key;
