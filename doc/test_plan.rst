@@ -824,15 +824,14 @@ accepts either outcome and settles it from what the port shows next:
 - A seed answer that arrives within 16 cycles of the FLR of its instance
   may be taken or dropped, and a failure within 16 cycles before the FLR
   may go uncounted, so SEED_LATE, SEED_FAILS and SEEDS_USED are checked as
-  ranges. A single error may be counted by one to three state reads.
+  ranges.
 
-The model reads the specification as follows where it is silent. A reseed
-or generate of an uninstantiated instance, and every command of a failed
-instance but uninstantiate, is answered without a seed request. Beats after
-the fourth still count towards the beat count, so a command of five or six
-beats is BAD_COMMAND. The generation bit keeps flipping across an FLR. A
-double error is found by the first state read of a reseed or generate and
-counts ECC_DOUBLE once.
+A reseed or generate of an uninstantiated instance, and every command of a
+failed instance but uninstantiate, is answered without a seed request. A
+command of five or six beats is BAD_COMMAND. The generation bit keeps
+flipping across an FLR. The first pass of a reseed or generate reads the
+state once its seed has come, so a double error fails it only after an OK
+seed, counts ECC_DOUBLE once and releases the seed into SEEDS_USED.
 
 The seed source (``dv/models/cm_drbg_seed_src.sv``) answers each request
 after a latency drawn within bounds, with OK, EMPTY, UNHEALTHY or RESET, no

@@ -72,7 +72,6 @@ package cm_drbg_model_pkg;
     int          nbeats;
     bit          reseeds;
     bit          wants_seed;
-    bit          seed_optional;  // a double error may end it on either side of its request
     bit          seed_asked;
     bit          seed_done;
     bit          seed_ok;
@@ -435,7 +434,6 @@ package cm_drbg_model_pkg;
             return;
           end
           c.reseeds = 1;
-          if (state_read(f, c)) return;
           c.wants_seed = 1;
         end
         CM_DRBG_OP_GEN: begin
@@ -444,8 +442,8 @@ package cm_drbg_model_pkg;
             return;
           end
           c.reseeds = c.pr || ctr[f] > interval;
-          if (state_read(f, c)) return;
           if (c.reseeds) c.wants_seed = 1;
+          else if (state_read(f, c)) return;
           else begin
             c.resolved = 1;
             c.status = CM_DRBG_ST_OK;
@@ -463,17 +461,18 @@ package cm_drbg_model_pkg;
       endcase
     endfunction
 
-    // A pass reads the state: a double error fails the command, a single one
-    // is corrected on every read until the command writes the row back.
+    // The first pass of a reseed or generate reads the state, after its seed
+    // has come. A double error fails the command and its seed buffer is
+    // released; a single one is corrected, and the pass writes the row back.
     function bit state_read(int f, cm_drbg_cmd c);
       if (single_pending[f] != 0) begin
-        count(CM_DRBG_S_ECC_SINGLE, c.reseeds ? 0 : 1, 3);
+        count(CM_DRBG_S_ECC_SINGLE, 1, 1);
         single_pending[f] = 0;
       end
       if (ded_pending[f] == 0) return 0;
       ded_pending[f] = 0;
       finish(c, CM_DRBG_ST_FAILED);
-      c.seed_optional = c.reseeds;
+      if (c.seed_ok) count(CM_DRBG_S_SEEDS_USED, 1, 1);
       state[f] = CM_DRBG_IS_FAILED;
       count(CM_DRBG_S_ECC_DOUBLE, 1, 1);
       if (ded_early[f] > 0) ded_early[f]--;
@@ -488,6 +487,7 @@ package cm_drbg_model_pkg;
         c.status = CM_DRBG_ST_NO_ENTROPY;
         return;
       end
+      if (c.op != CM_DRBG_OP_INST && state_read(f, c)) return;
       c.status = CM_DRBG_ST_OK;
       case (c.op)
         CM_DRBG_OP_INST: begin
@@ -546,10 +546,6 @@ package cm_drbg_model_pkg;
           break;
         end
         if (!q.resolved) break;
-        if (k == 0 && q.seed_optional && !q.seed_asked) begin
-          c = q;
-          break;
-        end
       end
       if (c == null && limbo[f].size() != 0 && now <= flr_rise[f] + FLR_SETTLE) begin
         for (int k = 0; k < limbo[f].size(); k++)
