@@ -216,9 +216,12 @@ module cm_dseq_chk (
   ))
   else $error("state write neither after a third update block nor a zero write");
 
+  // The third update block of an instance in FLR writes nothing, so a zero
+  // write may take that cycle.
   a_zero_yields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      zero_valid |-> !(daes_dseq_valid && out_item == CM_DSEQ_IT_UPD && out_index == 2'd2))
+      zero_valid |-> !(daes_dseq_valid && out_item == CM_DSEQ_IT_UPD && out_index == 2'd2 &&
+                       !flr[out_instance]))
   else $error("zero write beside a pass write");
 
   // FLR
