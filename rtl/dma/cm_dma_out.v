@@ -154,6 +154,9 @@ module cm_dma_out (
   wire take = beat_go && last_beat;
   wire pop = drop || take;
   wire push = stage_valid || wb_accept;
+  wire [CM_DMA_DW_ADDR_W-1:0] push_addr = stage_valid ?
+      {stage_addr, {(CM_DMA_LINE_LO - CM_DMA_DW_LO) {1'b0}}} :
+      {wb_addr, {(CM_DMA_WB_LO - CM_DMA_DW_LO) {1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,22 +196,21 @@ module cm_dma_out (
       end
 
       if (push) begin
-        used_q[wr_ptr_q] <= 1'b1;
-        is_wb_q[wr_ptr_q] <= !stage_valid;
-        ring_q[wr_ptr_q] <= stage_valid ? stage_ring : wb_ring;
-        buf_q[wr_ptr_q] <= stage_buf;
-        addr_q[wr_ptr_q]     <= stage_valid ? {stage_addr, {(CM_DMA_LINE_LO - CM_DMA_DW_LO) {1'b0}}} :
-                                              {wb_addr, {(CM_DMA_WB_LO - CM_DMA_DW_LO) {1'b0}}};
-        at_q[wr_ptr_q] <= stage_valid ? stage_at : CM_AT_UNTRANSLATED;
+        used_q[wr_ptr_q]     <= 1'b1;
+        is_wb_q[wr_ptr_q]    <= !stage_valid;
+        ring_q[wr_ptr_q]     <= stage_valid ? stage_ring : wb_ring;
+        buf_q[wr_ptr_q]      <= stage_buf;
+        addr_q[wr_ptr_q]     <= push_addr;
+        at_q[wr_ptr_q]       <= stage_valid ? stage_at : CM_AT_UNTRANSLATED;
         numbered_q[wr_ptr_q] <= stage_valid && stage_numbered;
-        prod_q[wr_ptr_q] <= wb_prod;
-        status_q[wr_ptr_q] <= wb_status;
-        msg0_q[wr_ptr_q] <= !stage_valid && wb_msg0;
-        msg1_q[wr_ptr_q] <= !stage_valid && wb_msg1;
-        killed_q[wr_ptr_q] <= stage_valid && stage_killed;
-        cancel_q[wr_ptr_q] <= 1'b0;
+        prod_q[wr_ptr_q]     <= wb_prod;
+        status_q[wr_ptr_q]   <= wb_status;
+        msg0_q[wr_ptr_q]     <= !stage_valid && wb_msg0;
+        msg1_q[wr_ptr_q]     <= !stage_valid && wb_msg1;
+        killed_q[wr_ptr_q]   <= stage_valid && stage_killed;
+        cancel_q[wr_ptr_q]   <= 1'b0;
         flr_seen_q[wr_ptr_q] <= 1'b0;
-        wr_ptr_q <= wr_ptr_q + 1'b1;
+        wr_ptr_q             <= wr_ptr_q + 1'b1;
       end
       if (pop) begin
         used_q[head] <= 1'b0;
