@@ -173,15 +173,19 @@ module cm_atc_slots (
 
   // COMPLETION MATCH
   // A completion inside the quarantine of its timed-out request matches no
-  // outstanding request, so it is reported, and it ends the quarantine.
+  // outstanding request, so it is reported, and it ends the quarantine. A
+  // clear in the completion's own cycle marks its request stale only from the
+  // next cycle, so the clear is taken as already marked here, and the
+  // completion is discarded as it would be a cycle later.
   wire [SLW-1:0] cpl_slot = cpl_tag[SLW-1:0];
   wire [GW-1:0] cpl_gen = cpl_tag[SLW+GW-1:SLW];
   wire cpl_tag_ok = cpl_valid && (cpl_tag[9:SLW+GW] == 2'd0) && (func_q[cpl_slot] == cpl_func)
       && (gen_q[cpl_slot] == cpl_gen);
   wire cpl_live = cpl_tag_ok && (st_q[cpl_slot] == ST_WAIT);
   wire cpl_late = cpl_tag_ok && (st_q[cpl_slot] == ST_QUAR);
-  wire cpl_stale = cpl_live && stale_q[cpl_slot];
-  wire cpl_good = cpl_live && !stale_q[cpl_slot];
+  wire cpl_marked = |(cpl_hot & (stale_q | overlap));
+  wire cpl_stale = cpl_live && cpl_marked;
+  wire cpl_good = cpl_live && !cpl_marked;
   wire cpl_unexp = cpl_valid && !cpl_live;
   wire cpl_success = cpl_good && (cpl_status == CM_CPL_SC) && cpl_write;
   wire cpl_fault = cpl_good && !cpl_success;

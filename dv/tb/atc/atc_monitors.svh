@@ -829,6 +829,12 @@ function automatic void drive_rb();
   end
 endfunction
 
+// The last beat of the completion kept for a sweep waits for the cycle in
+// which the sweep starts, so the completion is handed over with its clear.
+function automatic bit sweep_last_waits();
+  return rx_cur == sweep_cpl && rx_beat == rx_cur.beats.size() - 1;
+endfunction
+
 function automatic void drive_rx();
   if (rx_cur == null && rx_queue.size() > 0) begin
     if (rx_queue[0].gap_before > 0) begin
@@ -838,7 +844,8 @@ function automatic void drive_rx();
       rx_beat = 0;
     end
   end
-  if (!rx_busy && rx_cur != null) rx_busy = rx_cur.inval || chance(rx_beat_pct);
+  if (!rx_busy && rx_cur != null && !sweep_last_waits())
+    rx_busy = rx_cur.inval || chance(rx_beat_pct);
   rxd_atc_valid <= rx_busy;
   rxd_atc_sop   <= rx_busy && rx_beat == 0;
   rxd_atc_eop   <= rx_busy && rx_beat == rx_cur.beats.size() - 1;

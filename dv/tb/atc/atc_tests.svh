@@ -486,6 +486,87 @@ task automatic test_sweep();
   settle();
 endtask
 
+// A fault answer handed over in the cycle of a sweep's clear, with a fault
+// of its function already counted. It finds its request stale, as one handed
+// over a cycle later does, so it neither counts as a fault nor stops the ring.
+// Each round ends with the ring translating again, and its success clears the
+// count before the next round.
+task automatic test_sweep_fault();
+  int f = 9;
+  int kinds[3] = '{ANS_WCLEAR, ANS_UR, ANS_CA};
+  set_timeout(4096);
+  start_ring(f, 7);
+  generating = 1;
+  wait_ring(f, 3000);
+  sweep_cpl_func = f;
+  foreach (kinds[round]) begin
+    lookup_t op;
+    atc_inval inv[$];
+    atc_tlp later[$];
+    atc_tlp c = null;
+    int answered = 0;
+    int landed = sweep_landed;
+    int stops = n_stops;
+    int n = 0;
+
+    // FIRST FAULT, AND THE RETRY'S ANSWER KEPT
+    op.kind = LOOKUP_KIND_PREFETCH;
+    op.func = f;
+    op.page = ring_base[f] + page_t'(40 + round);
+    op.from_ring = 0;
+    force_answer(f, op.page, ANS_UR, pick(20, 40));
+    force_answer(f, op.page, kinds[round], pick(20, 40));
+    answer_hold = 1;
+    lk_raw.push_back(op);
+    while (c == null && n < 4000) begin
+      while (held.size() > 0) begin
+        atc_tlp t = held.pop_front();
+        if (t.req.page != op.page) later.push_back(t);
+        else if (answered++ == 0) rx_queue.push_back(t);
+        else c = t;
+      end
+      @(negedge clk);
+      n++;
+    end
+    if (c == null) begin
+      fail("no retry after the first fault");
+      answer_hold = 0;
+      while (later.size() > 0) rx_queue.push_back(later.pop_front());
+      continue;
+    end
+
+    // A FULL QUEUE TURNS INVALIDATES INTO PENDING BITS
+    hold_inv_ready = 1;
+    for (int i = 0; i < CM_INVQ_DEPTH + 2; i++)
+      inv.push_back(send_inval(f, ring_base[f] + page_t'(100 + 8 * i), 0, 0, 0, 0));
+    n = 0;
+    while (inv[inv.size()-1].accepted == 0 && n < 2000) begin
+      @(negedge clk);
+      n++;
+    end
+
+    // The completion's last beat waits for the sweep. Other answers of the
+    // function are kept back until then, so no success clears the count.
+    sweep_cpl = c;
+    rx_queue.push_back(c);
+    run_for(20);
+    if (dut.u_slots.fault_q[f] !== 1'b1) fail("no fault counted before the sweep");
+    hold_inv_ready = 0;
+    foreach (inv[i]) wait_inval(inv[i], 6000);
+    answer_hold = 0;
+    while (later.size() > 0) rx_queue.push_back(later.pop_front());
+    while (held.size() > 0) rx_queue.push_back(held.pop_front());
+    if (sweep_landed != landed + 1)
+      fail($sformatf("%s answer not handed over in the cycle of the sweep's clear",
+                     kinds[round] == ANS_WCLEAR ? "W-clear" : kinds[round] == ANS_UR ? "UR" : "CA"));
+    sweep_cpl = null;
+    wait_ring(f, 6000);
+    run_for(pick(100, 300));
+    if (n_stops != stops) fail("ring stopped by a completion that met the sweep's clear");
+  end
+  settle();
+endtask
+
 // FLR with queued and pending invalidates.
 task automatic test_flr();
   set_timeout(4096);
@@ -640,7 +721,7 @@ initial begin
       event_gap = 150;
       with_resets = 1;
     end
-    "regs", "p1", "p2", "late", "fault", "sweep", "flr", "ats", "dr10": begin
+    "regs", "p1", "p2", "late", "fault", "sweep", "sweep_fault", "flr", "ats", "dr10": begin
       answer_pct = '{100, 0, 0, 0, 0, 0};
       long_pct   = 0;
     end
@@ -659,6 +740,7 @@ initial begin
     "late": test_late();
     "fault": test_fault();
     "sweep": test_sweep();
+    "sweep_fault": test_sweep_fault();
     "flr": test_flr();
     "ats": test_ats();
     "dr10": test_dr10();

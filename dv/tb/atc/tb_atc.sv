@@ -251,6 +251,11 @@ module tb_atc;
   int rx_stall;
   longint rx_index;
 
+  // completion kept for a sweep's start cycle
+  atc_tlp sweep_cpl;
+  int sweep_cpl_func = -1;
+  int sweep_landed;  // handed over in the cycle of a sweep's clear
+
   // host agent
   atc_host_map host;
   atc_tlp answers[$];
@@ -518,6 +523,30 @@ module tb_atc;
     c_unexp_min = 0;
     c_unexp_max = 0;
   endfunction
+
+  // SWEEP-ALIGNED COMPLETION
+  // The cache hands a completion over one cycle after its last beat and
+  // clears a sweep's function one cycle after the sweep starts, so the last
+  // beat goes in the start cycle. A completion handed over with the clear
+  // finds its request stale, as one a cycle later does.
+  always @(negedge clk) begin
+    if (rst_n && rx_cur != null && rx_cur == sweep_cpl && !rx_busy &&
+        rx_beat == rx_cur.beats.size() - 1 && dut.u_inval.start_sweep) begin
+      rx_busy = 1;
+      rx_cur.req.state = REQ_STALE;
+      rxd_atc_valid <= 1'b1;
+      rxd_atc_sop <= rx_beat == 0;
+      rxd_atc_eop <= 1'b1;
+      rxd_atc_data <= rx_cur.beats[rx_beat];
+      rxd_atc_func <= 6'(rx_cur.func);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_slots.cpl_valid && dut.u_slots.cpl_func == 6'(sweep_cpl_func) &&
+        dut.u_inval.state_q == 3'd1 && !dut.u_inval.inv_valid)
+      sweep_landed++;
+  end
 
   `include "atc_monitors.svh"
   `include "atc_agent.svh"

@@ -74,3 +74,8 @@ atc_random_reset_5.files := $(ATC_FILES)
 atc_random_reset_5.top := tb_atc
 atc_random_reset_5.seed := 5
 atc_random_reset_5.args := +TEST=random_reset +CYCLES=200000
+
+TESTS += atc_sweep_fault
+atc_sweep_fault.files := $(ATC_FILES)
+atc_sweep_fault.top := tb_atc
+atc_sweep_fault.args := +TEST=sweep_fault

@@ -1057,3 +1057,176 @@ task automatic test_ats_credits_zero();
   ring_counters(f);
   atc_counters(0);
 endtask
+
+// ATS_SWEEP_FAULT
+// A fault answer meets a sweep's clear in the cache while its function has
+// one fault counted. Each round releases the answer a set time after the
+// posted credits that hold the sweep back, and moves that time by the
+// distance it measured between the handover and the clear, so that the
+// answer comes to meet the clear. An answer handed over before the clear is a
+// second fault and must shut the ring down. One handed over in the clear's
+// cycle or later must not, because its request is stale.
+localparam int SWEEP_K = 8;
+
+longint sweep_clear_at[CM_NFUNC];
+longint followed_at;
+int followed_func = -1;
+bit [7:0] followed_tag;
+
+always @(posedge clk) begin
+  if (vif.rst_n === 1'b1) begin
+    if (u_cm_top.u_atc.u_inval.state_q == 3'd1 && !u_cm_top.u_atc.u_inval.inv_valid)
+      sweep_clear_at[u_cm_top.u_atc.u_inval.sweep_func_q] = vif.cycle;
+    if (u_cm_top.u_atc.u_slots.cpl_valid && u_cm_top.u_atc.u_slots.cpl_func == 6'(followed_func) &&
+        u_cm_top.u_atc.u_slots.cpl_tag == {2'b00, followed_tag})
+      followed_at = vif.cycle;
+  end
+end
+
+// Posted credits back after a fixed delay, so the sweep starts at the same
+// distance from the release in every round
+function automatic void release_posted_now();
+  posted_held = 0;
+  foreach (ctrl.returns[i]) if (ctrl.returns[i].kind <= CRED_PD) ctrl.returns[i].due = vif.cycle + 4;
+endfunction
+
+task automatic sweep_fault_round(int f, xlat_answer_e kind, int delay, string what,
+                                 output longint offset, output bit shut);
+  xlat_page_t page = agent.ring_page(f, host.ring[f].entries);
+  cm_xlat_req first = null;
+  cm_xlat_req retry = null;
+  bit [31:0] status;
+  longint start = vif.cycle;
+  longint released;
+
+  // FIRST FAULT, AND THE RETRY'S ANSWER HELD
+  // Every other answer is held with it, so no success clears the count.
+  agent.force_answer(f, XLAT_UR, 30, 0, page);
+  agent.force_answer(f, kind, 60, 0, page);
+  void'(agent.invalidate(f, page, 0, 0, 0));
+  while (retry == null && vif.cycle < start + 20000) begin
+    @(posedge clk);
+    foreach (agent.history[i]) begin
+      cm_xlat_req r = agent.history[i];
+      if (r.func != f || r.page != page || r.sent <= start) continue;
+      if (first == null) first = r;
+      else if (r != first) retry = r;
+    end
+    if (first != null && first.delivered) agent.hold_answers = 1;
+  end
+  check(retry != null, $sformatf("%s: no retry after the first fault", what));
+  if (retry == null) return;
+  while (!retry.delivered && vif.cycle < start + 20000) @(posedge clk);
+  followed_func = f;
+  followed_tag  = retry.tag;
+  followed_at   = 0;
+
+  // SWEEP
+  // Completions of the invalidates wait for posted credits, in the TX
+  // arbiter's posted buffer of 9 beats and then in the cache, so the queue of
+  // 4 fills and the rest turn into pending bits
+  posted_held   = 1;
+  wait_posted_blocked(what);
+  repeat (500) @(posedge clk);
+  for (int n = 0; n < 16; n++)
+    void'(agent.invalidate(f, agent.ring_page(f, host.ring[f].entries + CM_PAGE_ENTRIES * (1 + n % 3)),
+                           0, 0, 0));
+  while (agent.rx_queue.size() > 0) @(posedge clk);
+  repeat (300) @(posedge clk);
+  check(u_cm_top.u_atc.u_slots.fault_q[f] === 1'b1, $sformatf(
+        "%s: VF %0d has no fault counted before the sweep", what, f));
+
+  released = vif.cycle;
+  release_posted_now();
+  repeat (delay) @(posedge clk);
+  agent.release_held();
+  agent.hold_answers = 0;
+  wait_invals(f, 20000, what);
+  repeat (2000) @(posedge clk);
+  check(followed_at > released && sweep_clear_at[f] > released, $sformatf(
+        "%s: answer handed over at %0d, sweep clear at %0d, credits released at %0d",
+        what,
+        followed_at,
+        sweep_clear_at[f],
+        released
+        ));
+  offset = followed_at - sweep_clear_at[f];
+  read_reg(f, CM_RING_STATUS, status);
+  shut = !status[CM_RING_ST_RUNNING];
+  $display("%s: %s answer handed over %0d cycles from the sweep's clear, ring %s", what,
+           kind.name(), offset, shut ? "shut down" : "running");
+  if (offset < 0)
+    check(shut && status[CM_RING_ST_CAUSE_LO+:3] == (kind == XLAT_UR ? CM_CAUSE_XLAT_UR :
+                                                         CM_CAUSE_XLAT_TIMEOUT), $sformatf(
+          "%s: second fault before the clear, RING_STATUS %h", what, status));
+  else
+    check(!shut, $sformatf(
+          "%s: answer %0d cycles after the clear shut the ring down, RING_STATUS %h",
+          what,
+          offset,
+          status
+          ));
+  followed_func = -1;
+endtask
+
+task automatic test_ats_sweep_fault();
+  int f = 5;
+  int g = 6;
+  xlat_answer_e kinds[3] = '{XLAT_WCLEAR, XLAT_UR, XLAT_CA};
+  int delay = 400;
+  int landed = 0;
+  int faults = 0;
+  ctrl.credit_inf[CRED_PH]  = 0;
+  ctrl.credit_inf[CRED_PD]  = 0;
+  ctrl.credit_init[CRED_PH] = 4;
+  ctrl.credit_init[CRED_PD] = 256;
+  ctrl.return_min = 4;
+  ctrl.return_max = 4;
+  boot(16'h0B00);
+  agent.latency_min = 20;
+  agent.latency_max = 100;
+  fork
+    hold_posted_loop();
+  join_none
+  wait_healthy(20000);
+  ats_ring(f, SWEEP_K, 1000);
+
+  // A ring without translation spends the posted credits once they are held
+  vif.msix_en[g] = 1'b1;
+  ring[g].program_msix();
+  ring[g].setup(SWEEP_K, 1000);
+  ring[g].enable();
+  fork
+    ring[f].run(vif.cycle + 10000000);
+    ring[g].run(vif.cycle + 10000000);
+  join_none
+  traffic_on = 1;
+
+  for (int round = 0; round < 12 && landed < 3; round++) begin
+    string what = $sformatf("ats_sweep_fault round %0d", round);
+    longint offset;
+    bit shut;
+    wait_entries(f, host.ring[f].entries + 8, 80000, what);
+    sweep_fault_round(f, kinds[round%3], delay, what, offset, shut);
+    faults += shut ? 2 : 1;
+    if (offset == 0) landed++;
+    if (offset - delay > 0) delay = 0;
+    else delay = delay - int'(offset);
+    if (shut) begin
+      ring[f].running = 0;
+      ring[f].disable_ring();
+      repeat (200) @(posedge clk);
+      ring[f].setup(SWEEP_K, 1000);
+      ring[f].enable();
+      fork
+        ring[f].run(vif.cycle + 10000000);
+      join_none
+    end
+  end
+  check(landed > 0, "ats_sweep_fault: no answer was handed over in the cycle of a sweep's clear");
+  $display("ats_sweep_fault: %0d answers met the clear", landed);
+  quiesce(30000);
+  ring_counters(f);
+  ring_counters(g);
+  atc_counters(faults);
+endtask

@@ -70,6 +70,7 @@ module tb_top;
       "ats_withdraw": test_ats_withdraw();
       "ats_master_off": test_ats_master_off();
       "ats_credits_zero": test_ats_credits_zero();
+      "ats_sweep_fault": test_ats_sweep_fault();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

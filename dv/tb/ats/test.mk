@@ -108,3 +108,10 @@ ats_credits_zero.top := tb_top
 ats_credits_zero.seed := 72
 ats_credits_zero.args := +TEST=ats_credits_zero +MAX_CYCLES=600000
 ats_credits_zero.post := $(ATS_CHECK) --min-blocks 100
+
+TESTS += ats_sweep_fault
+ats_sweep_fault.files := $(ATS_FILES)
+ats_sweep_fault.top := tb_top
+ats_sweep_fault.seed := 73
+ats_sweep_fault.args := +TEST=ats_sweep_fault +MAX_CYCLES=1500000
+ats_sweep_fault.post := $(ATS_CHECK) --min-blocks 40
