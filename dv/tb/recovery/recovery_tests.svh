@@ -1593,9 +1593,9 @@ endtask
 // of a bad size. Their status write-backs and vector 1 messages queue, and
 // the VFs are reset together while they wait. Each ring is enabled again as
 // soon as its FLR ends, and the credits are granted some cycles after
-// flr_req. Nothing queued before the FLR may leave after flr_done. A VF that
-// sends nothing after flr_req had nothing queued, so its FLR must finish
-// within 4,000 cycles however late the credits come.
+// flr_req. Nothing queued before the FLR may leave, whether in the ring
+// engine or already taken by the TX arbiter, so every FLR finishes within
+// 4,000 cycles however late the credits come.
 task automatic grant_posted(int headers);
   cm_credit_return c = new();
   c.kind = CRED_PH;
@@ -1720,8 +1720,16 @@ task automatic test_msix_early();
             host.log[n].cycle,
             host.log[n].payload[1]
             ));
-    check(posted_since(f, flr_at) > 0 || latency[f] <= 4000, $sformatf(
-          "msix_early: VF %0d sent nothing after flr_req, flr_done after %0d cycles", f, latency[f]
+    check(latency[f] <= 4000, $sformatf(
+          "msix_early: VF %0d flr_done after %0d cycles", f, latency[f]));
+    check(posted_since(f, flr_at) == posted_since(f, flr_done_at[f]), $sformatf(
+          "msix_early: VF %0d sent %0d posted TLPs between flr_req and flr_done",
+          f,
+          posted_since(
+              f, flr_at
+          ) - posted_since(
+              f, flr_done_at[f]
+          )
           ));
     $display(
         "msix_early: VF %0d flr_done after %0d cycles, %0d posted TLPs of it between flr_req and flr_done, %0d after flr_done",
@@ -2107,4 +2115,205 @@ task automatic test_wb_master_off();
                      ));
   end
   quiesce(40000);
+endtask
+
+// REC_TAKEN_HELD
+// Posted and non-posted credits are held for 10,000 cycles while an FLR, a
+// bus mastering fall and an ATS enable fall each meet a TLP of their function
+// that the TX arbiter has taken and holds. The FLR ends within 4,000 cycles,
+// and none of the TLPs held reaches the host, also after the credits return.
+// A withdrawn message stays pending and is sent once bus mastering returns,
+// and an invalidate queued behind a withdrawn translated write completes.
+localparam int HELD_CYCLES = 10000;
+
+bit np_hold;
+longint np_hold_until;
+
+always @(posedge clk) begin
+  if (np_hold)
+    foreach (ctrl.returns[i])
+    if ((ctrl.returns[i].kind == CRED_NPH || ctrl.returns[i].kind == CRED_NPD) &&
+        ctrl.returns[i].due < np_hold_until)
+      ctrl.returns[i].due = np_hold_until;
+end
+
+task automatic release_np();
+  np_hold = 0;
+  foreach (ctrl.returns[i])
+    if (ctrl.returns[i].kind == CRED_NPH || ctrl.returns[i].kind == CRED_NPD)
+      ctrl.returns[i].due = vif.cycle + ctrl.return_min;
+endtask
+
+// A TLP of the function whose first beat the TX arbiter took, not sent for
+// 300 cycles
+task automatic wait_taken(int f, int timeout, string what);
+  longint start = vif.cycle;
+  int held = 0;
+  while (held < 300 && vif.cycle < start + timeout) begin
+    @(posedge clk);
+    held = u_cm_top.txa_ctl_pending[f] ? held + 1 : 0;
+  end
+  check(held >= 300, $sformatf("%s: no TLP of VF %0d waiting in the TX arbiter", what, f));
+endtask
+
+// A translation request of the function waiting on the TX arbiter's
+// request port
+function automatic bit request_waiting(int f);
+  return u_cm_top.u_txa.head_valid[4] && u_cm_top.u_txa.head_func[24+:6] == 6'(f);
+endfunction
+
+task automatic test_taken_held();
+  int fa = 1;  // FLR, with a ring entry
+  int fb = 2;  // bus mastering, with a vector 1 message
+  int fc = 3;  // bus mastering, with a ring entry
+  int fd = 4;  // ATS enable, with a translation request
+  int fe = 5;  // bus mastering, with a translated entry and an invalidate behind it
+  bit [31:0] value;
+  longint latency;
+  longint start;
+  longint at;
+  longint requests;
+  longint entries;
+  xlat_page_t page;
+  cm_xlat_inval inv;
+  string what;
+  ctrl.credit_inf[CRED_PH]  = 0;
+  ctrl.credit_inf[CRED_PD]  = 0;
+  ctrl.credit_inf[CRED_NPH] = 0;
+  ctrl.credit_init[CRED_PH] = 8;
+  ctrl.credit_init[CRED_PD] = 256;
+  ctrl.credit_init[CRED_NPH] = 1;
+  boot(16'h1300);
+  for (int g = 1; g <= 8; g++) vif.msix_en[g] = 1'b1;
+  agent.latency_min = 20;
+  agent.latency_max = 100;
+  agent.u_pct = 0;
+  agent.inval_mask = '0;
+  wait_healthy(SRC_ALL, 20000);
+
+  // FLR WITH A RING ENTRY HELD
+  what = "taken_held FLR";
+  start_ring(fa, 6, 1000);
+  wait_entries(fa, 4, 40000, what);
+  hold_posted(vif.cycle + 1000000);
+  wait_posted_spent(20000, what);
+  wait_taken(fa, 20000, what);
+  ring[fa].running = 0;
+  at = vif.cycle + 1;
+  fork
+    flr(fa, latency);
+    begin
+      repeat (HELD_CYCLES) @(posedge clk);
+      release_posted();
+    end
+  join
+  $display("%s: VF %0d flr_done after %0d cycles with posted credits held", what, fa, latency);
+  repeat (2000) @(posedge clk);
+  no_posted_since(fa, fa, at, what);
+  expect_reset_state(fa, what);
+
+  // BUS MASTERING OFF WITH A MESSAGE AND A RING ENTRY HELD
+  // A ring entry spends the posted credits and waits. A size that shuts the
+  // other ring down then queues a write-back behind it, with the vector 1
+  // message to follow. Posted headers are granted one at a time until the
+  // write-back has gone, and the message then waits.
+  what = "taken_held bus mastering";
+  start_ring(fc, 6, 1000);
+  wait_entries(fc, 4, 40000, what);
+  hold_posted(vif.cycle + 1000000);
+  wait_posted_spent(20000, what);
+  wait_taken(fc, 20000, what);
+  ring[fb].program_msix();
+  ring[fb].setup(6, 1000);
+  guest[fb].reg_write(CM_RING_SIZE, 32'd5);
+  ring[fb].enable();
+  wait_taken(fb, 20000, what);
+  for (int n = 0; n < 8 && host.ring[fb].stat_wbs == 0; n++) begin
+    ctrl.limit[CRED_PH] = (ctrl.limit[CRED_PH] + 1) % 256;
+    repeat (200) @(posedge clk);
+  end
+  check(host.ring[fb].stat_wbs == 1, $sformatf("%s: VF %0d shutdown write-back not sent", what, fb));
+  wait_taken(fb, 4000, what);
+  wait_taken(fc, 40000, what);
+  ring[fc].running = 0;
+  at = vif.cycle + 1;
+  entries = host.ring[fc].entries;
+  vif.bus_master_en[fb] = 1'b0;
+  vif.bus_master_en[fc] = 1'b0;
+  repeat (HELD_CYCLES) @(posedge clk);
+  release_posted();
+  repeat (2000) @(posedge clk);
+  no_posted_since(fb, fc, at, what);
+  read_reg(fb, CM_PBA_LO, value);
+  check(value[1], $sformatf("%s: VF %0d vector 1 not pending after its message was withdrawn (PBA %h)",
+                            what, fb, value));
+  vif.bus_master_en[fb] = 1'b1;
+  vif.bus_master_en[fc] = 1'b1;
+  wait_messages(fb, 1, 1, 4000, what);
+  ring[fc].running = 1;
+  fork
+    ring[fc].run(vif.cycle + 10000000);
+  join_none
+  wait_entries(fc, entries + 4, 40000, what);
+
+  // ATS ENABLE FALLING WITH A TRANSLATION REQUEST HELD
+  // One non-posted header covers the ring's first page. An invalidate of it
+  // makes the ring ask again, and that request waits.
+  what = "taken_held ATS enable";
+  np_hold = 1;
+  np_hold_until = vif.cycle + 1000000;
+  vif.ats_en[fd] = 1'b1;
+  start_ring(fd, 8, 1000);
+  wait_entries(fd, 4, 40000, what);
+  page = agent.ring_page(fd, host.ring[fd].entries);
+  void'(agent.invalidate(fd, page, 0, 0, 0));
+  start = vif.cycle;
+  while (!request_waiting(fd) && vif.cycle < start + 80000) @(posedge clk);
+  repeat (200) @(posedge clk);
+  check(request_waiting(fd), $sformatf("%s: no request of VF %0d waiting", what, fd));
+  at = vif.cycle + 1;
+  requests = agent.requests_of[fd];
+  vif.ats_en[fd] = 1'b0;
+  repeat (HELD_CYCLES) @(posedge clk);
+  release_np();
+  repeat (2000) @(posedge clk);
+  check(agent.requests_of[fd] == requests, $sformatf(
+        "%s: %0d translation requests of VF %0d reached the host after ATS enable fell",
+        what,
+        agent.requests_of[fd] - requests,
+        fd
+        ));
+  vif.ats_en[fd] = 1'b1;
+  wait_entries(fd, host.ring[fd].entries + 8, 80000, what);
+
+  // BUS MASTERING OFF WITH A TRANSLATED ENTRY HELD AND AN INVALIDATE BEHIND IT
+  what = "taken_held translated entry";
+  vif.ats_en[fe] = 1'b1;
+  start_ring(fe, 8, 1000);
+  wait_entries(fe, 8, 80000, what);
+  hold_posted(vif.cycle + 1000000);
+  wait_posted_spent(20000, what);
+  wait_taken(fe, 20000, what);
+  ring[fe].running = 0;
+  page = agent.ring_page(fe, host.ring[fe].entries);
+  inv = agent.invalidate(fe, page, 0, 0, 0);
+  repeat (300) @(posedge clk);
+  at = vif.cycle + 1;
+  vif.bus_master_en[fe] = 1'b0;
+  repeat (HELD_CYCLES) @(posedge clk);
+  release_posted();
+  wait_invals(fe, 4000, what);
+  repeat (2000) @(posedge clk);
+  no_posted_since(fe, fe, at, what);
+  vif.bus_master_en[fe] = 1'b1;
+  ring[fe].running = 1;
+  fork
+    ring[fe].run(vif.cycle + 10000000);
+  join_none
+  wait_entries(fe, host.ring[fe].entries + 8, 80000, what);
+
+  quiesce(40000);
+  ring_counts(fc, "taken_held VF 3");
+  ring_counts(fd, "taken_held VF 4");
+  ring_counts(fe, "taken_held VF 5");
 endtask

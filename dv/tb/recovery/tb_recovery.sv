@@ -162,7 +162,7 @@ module tb_top;
     #1 vif.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "flr_steps";
     unfenced_flr = 1;
-    build_env(test_name == "flr_inflight_ats", "recovery_expect.txt");
+    build_env(test_name == "flr_inflight_ats" || test_name == "taken_held", "recovery_expect.txt");
     $display("test %s", test_name);
 
     case (test_name)
@@ -184,6 +184,7 @@ module tb_top;
       "flr_queued_drop": test_flr_queued_drop(0);
       "flr_queued_drop_late": test_flr_queued_drop(1);
       "wb_master_off": test_wb_master_off();
+      "taken_held": test_taken_held();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

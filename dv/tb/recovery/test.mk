@@ -155,3 +155,10 @@ rec_wb_master_off.top := tb_top
 rec_wb_master_off.seed := 68
 rec_wb_master_off.args := +TEST=wb_master_off +MAX_CYCLES=1500000
 rec_wb_master_off.post := $(REC_CHECK) --min-blocks 40
+
+TESTS += rec_taken_held
+rec_taken_held.files := $(REC_FILES)
+rec_taken_held.top := tb_top
+rec_taken_held.seed := 69
+rec_taken_held.args := +TEST=taken_held +MAX_CYCLES=1500000
+rec_taken_held.post := $(REC_CHECK) --min-blocks 40
