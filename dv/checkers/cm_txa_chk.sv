@@ -30,7 +30,13 @@ module cm_txa_chk #(
     input logic                 cur_done,
     input logic                 open,
     input logic                 merge_locked_q,
-    input logic [          1:0] merge_index_q
+    input logic [          1:0] merge_index_q,
+    input logic [         32:0] bus_master_en,
+    input logic [         32:0] ats_en,
+    input logic [         32:0] ctl_flr_busy,
+    input logic                 start,            // a first beat enters the output buffer
+    input logic [          5:0] start_func,
+    input logic [        127:0] start_header
 );
 
   // TX PACKET STATE
@@ -216,6 +222,35 @@ module cm_txa_chk #(
       grant && cur_active_q && cur_started_q |-> cur_done)
   else $error("cm_txa: a TLP was overtaken after it started");
 
+  // REQUESTS OF FUNCTIONS THAT MAY NOT ISSUE THEM
+  // A memory request (memory write, message data or translation request)
+  // starts only if its function had bus mastering on and was not in FLR in
+  // the cycle before, and a translation request only with ATS enable high as
+  // the arbiter sees it. Completions and messages are not memory requests.
+  wire start_request = start && start_header[28:24] == 5'b00000;
+  wire start_xlat = start_request && !start_header[30] && start_header[11:10] == 2'b01;
+  logic [32:0] master_q;
+  logic [32:0] flr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      master_q <= '0;
+      flr_q    <= '0;
+    end else begin
+      master_q <= bus_master_en;
+      flr_q    <= ctl_flr_busy;
+    end
+  end
+
+  a_start_master :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_request |-> master_q[start_func] && !flr_q[start_func])
+  else $error("cm_txa: request of function %0d started with bus mastering off or in FLR", start_func);
+
+  a_start_ats :
+  assert property (@(posedge clk) disable iff (!rst_n) start_xlat |-> ats_en[start_func])
+  else $error("cm_txa: translation request of function %0d started with ATS enable low", start_func);
+
 endmodule
 
 bind cm_txa cm_txa_chk #(
@@ -247,5 +282,11 @@ bind cm_txa cm_txa_chk #(
     .cur_done(cur_done),
     .open(open),
     .merge_locked_q(u_pmux.locked_q),
-    .merge_index_q(u_pmux.lock_index_q)
+    .merge_index_q(u_pmux.lock_index_q),
+    .bus_master_en(bus_master_en),
+    .ats_en(ats_en),
+    .ctl_flr_busy(ctl_flr_busy),
+    .start(push && beat_sop[cur_port_q]),
+    .start_func(cur_func_q),
+    .start_header(beat_data[cur_port_q*128+:128])
 );

@@ -29,7 +29,8 @@ module prove_pmux_whole (
       .out_ready(out_ready),
       .out_sop(out_sop),
       .out_eop(out_eop),
-      .out_data(out_data)
+      .out_data(out_data),
+      .out_src()
   );
 
   // RESET AT START

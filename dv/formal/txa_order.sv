@@ -14,6 +14,9 @@ module prove_txa_order (
     input wire [  6:0] in_eop,
     input wire [895:0] in_data,
     input wire [527:0] ctl_rid,
+    input wire [ 32:0] bus_master_en,
+    input wire [ 32:0] ats_en,
+    input wire [ 32:0] ctl_flr_busy,
     input wire         mark              // follow the register completion starting in this cycle
 );
 
@@ -85,8 +88,19 @@ module prove_txa_order (
       .atc_txa_req_sop(in_sop[6]),
       .atc_txa_req_eop(in_eop[6]),
       .atc_txa_req_data(in_data[768+:128]),
+      .bus_master_en(bus_master_en),
+      .ats_en(ats_en),
+      .ctl_flr_busy(ctl_flr_busy),
       .ctl_rid(ctl_rid),
-      .txa_ctl_pending(txa_ctl_pending)
+      .txa_ctl_pending(txa_ctl_pending),
+      .txa_dma_done(),
+      .txa_dma_sent(),
+      .txa_msix_done(),
+      .txa_msix_sent(),
+      .txa_atc_req_done(),
+      .txa_atc_req_sent(),
+      .txa_atc_req_func(),
+      .txa_atc_req_tag()
   );
 
   // RESET AT START
@@ -155,7 +169,8 @@ module prove_txa_order (
   end
 
   // TLPS ENQUEUED AND STARTED ON TX
-  // The stream feeds the output buffer in TX order.
+  // The stream feeds the output buffer in TX order, or drops a withdrawn
+  // TLP, which then counts as gone for the completions behind it.
   wire [INPUTS-1:0] first = in_valid & in_ready & in_sop;
   wire posted_first = first[3] || first[4] || first[5];  // ring engine, MSI-X, invalidations
   wire stream = dut.stream;

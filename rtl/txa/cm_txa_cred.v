@@ -13,7 +13,9 @@ module cm_txa_cred #(
     input  wire [CANDIDATES*`CM_NEED_W-1:0] need,        // data credits of each head TLP
     output wire [           CANDIDATES-1:0] ok,
     input  wire                             take,        // one TLP of this type granted
-    input  wire [           `CM_NEED_W-1:0] take_need
+    input  wire [           `CM_NEED_W-1:0] take_need,
+    input  wire                             give,        // a granted TLP withdrawn unsent
+    input  wire [           `CM_NEED_W-1:0] give_need
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -26,7 +28,8 @@ module cm_txa_cred #(
 
   // LIMITS AND CONSUMED COUNTS
   // Limits are registered once; a late limit only delays a start, because
-  // limits never move back.
+  // limits never move back. A TLP withdrawn after its grant gives its
+  // credits back, because the controller never sees it.
   reg [ HDR_W-1:0] hdr_limit_q;
   reg [DATA_W-1:0] data_limit_q;
   reg              hdr_inf_q;
@@ -43,14 +46,13 @@ module cm_txa_cred #(
       hdr_used_q   <= {HDR_W{1'b0}};
       data_used_q  <= {DATA_W{1'b0}};
     end else begin
-      hdr_limit_q  <= hdr_limit;
+      hdr_limit_q <= hdr_limit;
       data_limit_q <= data_limit;
-      hdr_inf_q    <= hdr_inf;
-      data_inf_q   <= data_inf;
-      if (take) begin
-        hdr_used_q  <= hdr_used_q + 1'b1;
-        data_used_q <= data_used_q + {3'd0, take_need};
-      end
+      hdr_inf_q <= hdr_inf;
+      data_inf_q <= data_inf;
+      hdr_used_q <= hdr_used_q + {{(HDR_W - 1) {1'b0}}, take} - {{(HDR_W - 1) {1'b0}}, give};
+      data_used_q <= data_used_q + (take ? {3'd0, take_need} : {DATA_W{1'b0}}) -
+          (give ? {3'd0, give_need} : {DATA_W{1'b0}});
     end
   end
 

@@ -19,7 +19,8 @@ module cm_txa_pmux #(
     input  wire                  out_ready,
     output wire                  out_sop,
     output wire                  out_eop,
-    output wire [`CM_BEAT_W-1:0] out_data
+    output wire [`CM_BEAT_W-1:0] out_data,
+    output wire [           1:0] out_src     // producer of the beat
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -71,6 +72,7 @@ module cm_txa_pmux #(
   assign out_sop   = in_sop[select];
   assign out_eop   = in_eop[select];
   assign out_data  = in_data[select*BEAT_W+:BEAT_W];
+  assign out_src   = select;
 
   genvar p;
   generate

@@ -25,6 +25,7 @@ class txa_tlp;
   bit             done;
   int             posted_before;  // posted TLPs taken in earlier cycles
   int             posted_upto;  // the same, with one taken in its own cycle
+  bit             lost;  // its function was killed while it waited
 endclass
 
 module tb_txa;
@@ -86,6 +87,15 @@ module tb_txa;
   logic [    127:0] p_data          [PORTS];
   logic [    527:0] ctl_rid;
   logic [     32:0] txa_ctl_pending;
+  logic [     32:0] bus_master_en = '1;
+  logic [     32:0] ats_en = '1;
+  logic [     32:0] ctl_flr_busy = '0;
+  logic             txa_dma_done;
+  logic             txa_dma_sent;
+  logic             txa_atc_req_done;
+  logic             txa_atc_req_sent;
+  logic [      5:0] txa_atc_req_func;
+  logic [      9:0] txa_atc_req_tag;
 
   cm_txa dut (
       .clk(clk),
@@ -142,8 +152,19 @@ module tb_txa;
       .atc_txa_req_sop(p_sop[NPR]),
       .atc_txa_req_eop(p_eop[NPR]),
       .atc_txa_req_data(p_data[NPR]),
+      .bus_master_en(bus_master_en),
+      .ats_en(ats_en),
+      .ctl_flr_busy(ctl_flr_busy),
       .ctl_rid(ctl_rid),
-      .txa_ctl_pending(txa_ctl_pending)
+      .txa_ctl_pending(txa_ctl_pending),
+      .txa_dma_done(txa_dma_done),
+      .txa_dma_sent(txa_dma_sent),
+      .txa_msix_done(),
+      .txa_msix_sent(),
+      .txa_atc_req_done(txa_atc_req_done),
+      .txa_atc_req_sent(txa_atc_req_sent),
+      .txa_atc_req_func(txa_atc_req_func),
+      .txa_atc_req_tag(txa_atc_req_tag)
   );
 
   // TEST SETTINGS
@@ -156,6 +177,8 @@ module tb_txa;
   int            expired_pct;
   int            burst_gap;
   int            withdraw_pct;
+  int            kill_gap;  // mean cycles between kill events, 0 for none
+  int            kill_funcs;  // TLPs go to functions 0 to kill_funcs - 1
   bit            with_resets;
   bit            stream;
   bit            tight;
@@ -179,6 +202,14 @@ module tb_txa;
   int            posted_taken;
   int            posted_started;
   int            pending           [CM_NFUNC];
+  int            pending_req       [CM_NFUNC];  // requests neither started nor dropped
+
+  // Requests taken and not yet reported by the arbiter, oldest first. Every
+  // posted TLP comes from the ring engine's port, so each of them counts as a
+  // memory request that the arbiter withdraws for a killed function.
+  txa_tlp        waiting_pst       [       $];
+  txa_tlp        waiting_npr       [       $];
+  bit    [32:0]  kill_q;  // bus mastering off or FLR, as the arbiter sees them
 
   // Controller credit model: limit = freed + window, freed some cycles after receipt.
   int            win_h             [   TYPES];
@@ -217,6 +248,8 @@ module tb_txa;
   int            n_reset_checks;
   int            n_stream_cycles;
   int            n_withdrawn;
+  int            n_killed;
+  int            n_kill_checks;
   int            max_passed;
   longint        last_tx_cycle;
 
@@ -290,7 +323,7 @@ module tb_txa;
     int data_dw;
     t.port   = port;
     t.serial = serial++;
-    t.func   = pick(0, CM_NFUNC - 1);
+    t.func   = pick(0, (kill_funcs > 0 ? kill_funcs : CM_NFUNC) - 1);
     case (port)
       RXD, HRT, EXP: begin
         t.req_id = 16'($urandom);
@@ -500,7 +533,13 @@ module tb_txa;
     posted_started = 0;
     tx_cur = null;
     tx_beat = 0;
-    for (int f = 0; f < CM_NFUNC; f++) pending[f] = 0;
+    waiting_pst.delete();
+    waiting_npr.delete();
+    kill_q = '1;
+    for (int f = 0; f < CM_NFUNC; f++) begin
+      pending[f] = 0;
+      pending_req[f] = 0;
+    end
     for (int ty = 0; ty < TYPES; ty++) begin
       if (stream) begin
         win_h[ty] = 32;
@@ -669,6 +708,59 @@ module tb_txa;
     end
   endtask
 
+  // REPORTS FROM THE ARBITER
+  function automatic void report(ref txa_tlp waiting[$], input bit sent, input string what);
+    txa_tlp t;
+    int port;
+    n_kill_checks++;
+    if (waiting.size() == 0) begin
+      fail($sformatf("%s reported with none waiting", what));
+      return;
+    end
+    t = waiting.pop_front();
+    port = t.port;
+    pending_req[t.func]--;
+    if (sent == t.lost) begin
+      fail($sformatf("%s %0d of function %0d reported %s", what, t.serial, t.func,
+                     sent ? "sent after its function was killed" : "dropped though never killed"));
+    end
+    if (!t.lost) return;
+
+    // dropped: it leaves the queue without reaching TX, and counts for the
+    // register completions behind it as if it had started
+    n_killed++;
+    pending[t.func]--;
+    for (int i = 0; i < qsize(port); i++) begin
+      if (qget(port, i) == t) begin
+        qdelete(port, i);
+        break;
+      end
+    end
+    if (port == PST) posted_started++;
+  endfunction
+
+  // Bus mastering, FLR or ATS enable of one function off for a while
+  task automatic kill_event();
+    int f = pick(0, kill_funcs - 1);
+    int kind = pick(0, 2);
+    fork
+      begin
+        automatic int hold = chance(30) ? 1 : pick(2, 60);
+        case (kind)
+          0: bus_master_en[f] <= 1'b0;
+          1: ctl_flr_busy[f] <= 1'b1;
+          default: ats_en[f] <= 1'b0;
+        endcase
+        repeat (hold) @(posedge clk);
+        case (kind)
+          0: bus_master_en[f] <= 1'b1;
+          1: ctl_flr_busy[f] <= 1'b0;
+          default: ats_en[f] <= 1'b1;
+        endcase
+      end
+    join_none
+  endtask
+
   // MAIN CYCLE
   bit [PORTS-1:0] taken;
   bit             tx_fire;
@@ -677,6 +769,9 @@ module tb_txa;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_models();
+      bus_master_en <= '1;
+      ats_en <= '1;
+      ctl_flr_busy <= '0;
       p_valid <= '0;
       p_sop <= '0;
       p_eop <= '0;
@@ -684,11 +779,24 @@ module tb_txa;
     end else begin
       cycle++;
 
-      // pending flags reflect every earlier cycle
+      // REQUESTS STARTED OR DROPPED
+      // The arbiter reports each request a cycle after it starts or is
+      // dropped, and a request must go exactly when its function was never
+      // killed from the cycle its first beat was taken to the cycle before.
+      if (txa_dma_done) report(waiting_pst, txa_dma_sent, "posted");
+      if (txa_atc_req_done) report(waiting_npr, txa_atc_req_sent, "translation request");
+
+      // pending flags reflect every earlier cycle; requests of a killed
+      // function that have not started are not counted
       for (int f = 0; f < CM_NFUNC; f++) begin
-        if (txa_ctl_pending[f] != (pending[f] != 0)) begin
+        automatic bit want = (pending[f] != pending_req[f]) || (pending_req[f] != 0 && !kill_q[f]);
+        if (txa_ctl_pending[f] != want) begin
           fail($sformatf(
-               "txa_ctl_pending[%0d] is %0b with %0d TLPs held", f, txa_ctl_pending[f], pending[f]
+               "txa_ctl_pending[%0d] is %0b with %0d TLPs held, %0d of them requests waiting",
+               f,
+               txa_ctl_pending[f],
+               pending[f],
+               pending_req[f]
                ));
         end
       end
@@ -725,6 +833,11 @@ module tb_txa;
             p_cur[p].posted_upto   = posted_taken + ((taken[PST] && p_beat[PST] == 0) ? 1 : 0);
             qpush(p_cur[p]);
             pending[p_cur[p].func]++;
+            if (p == PST || p == NPR) begin
+              pending_req[p_cur[p].func]++;
+              if (p == PST) waiting_pst.push_back(p_cur[p]);
+              else waiting_npr.push_back(p_cur[p]);
+            end
           end
           p_beat[p]++;
           if (p_beat[p] == p_cur[p].beats.size()) begin
@@ -736,6 +849,15 @@ module tb_txa;
         end
       end
       if (taken[PST] && p_sop[PST]) posted_taken++;
+
+      // KILLS OF THIS CYCLE
+      // Posted requests follow bus mastering and FLR, translation requests
+      // ATS enable as well, which reaches the arbiter already registered.
+      foreach (waiting_pst[i]) if (kill_q[waiting_pst[i].func]) waiting_pst[i].lost = 1;
+      foreach (waiting_npr[i])
+      if (kill_q[waiting_npr[i].func] || !ats_en[waiting_npr[i].func]) waiting_npr[i].lost = 1;
+      kill_q = ~bus_master_en | ctl_flr_busy;
+      if (kill_gap > 0 && generating && chance(100 / kill_gap + 1)) kill_event();
 
       // The ring engine may withdraw a posted first beat not yet taken. It
       // never appears, and the port is idle for a cycle.
@@ -847,6 +969,12 @@ module tb_txa;
         withdraw_pct = 20;
         rate_pct = '{30, 30, 60, 20, 3};
       end
+      "kill": begin
+        tight = 1;
+        kill_gap = 40;
+        kill_funcs = 4;
+        rate_pct = '{30, 30, 60, 30, 3};
+      end
       "stream": begin
         stream = 1;
         ready_pct = 100;
@@ -913,6 +1041,11 @@ module tb_txa;
     if (withdraw_pct > 0) begin
       $display("tb_txa %s: %0d posted first beats withdrawn", test, n_withdrawn);
       if (n_withdrawn == 0) fail("no posted first beat was withdrawn");
+    end
+    if (kill_gap > 0) begin
+      $display("tb_txa %s: %0d requests reported, %0d of them dropped", test, n_kill_checks,
+               n_killed);
+      if (n_killed == 0) fail("no request was dropped");
     end
     if (n_tlp[RXD] == 0 || n_tlp[HRT] == 0 || n_tlp[PST] == 0 || n_tlp[NPR] == 0 ||
         n_tlp[EXP] == 0) begin

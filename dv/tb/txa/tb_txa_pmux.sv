@@ -37,7 +37,8 @@ module tb_txa_pmux;
       .out_ready(out_ready),
       .out_sop(out_sop),
       .out_eop(out_eop),
-      .out_data(out_data)
+      .out_data(out_data),
+      .out_src()
   );
 
   // SETTINGS

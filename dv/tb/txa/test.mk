@@ -47,3 +47,8 @@ TESTS += txa_withdraw
 txa_withdraw.files := $(TXA_FILES)
 txa_withdraw.top := tb_txa
 txa_withdraw.args := +TEST=withdraw +CYCLES=20000
+
+TESTS += txa_kill
+txa_kill.files := $(TXA_FILES)
+txa_kill.top := tb_txa
+txa_kill.args := +TEST=kill +CYCLES=30000
