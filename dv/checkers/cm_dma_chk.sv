@@ -288,7 +288,9 @@ module cm_dma_stage_chk (
 
 endmodule
 
-// Output queue: bounded, and a full queue is never written.
+// Output queue: bounded, and a full queue is never written. The record of
+// TLPs on the TX arbiter holds what the arbiter's posted port can, and the
+// arbiter reports each TLP as the record expects.
 module cm_dma_out_chk (
     input logic       clk,
     input logic       rst_n,
@@ -296,8 +298,32 @@ module cm_dma_out_chk (
     input logic       stage_valid,
     input logic       wb_accept,
     input logic       pop,
-    input logic       reserve
+    input logic       reserve,
+    input logic       take,
+    input logic [3:0] arb_used_q,
+    input logic       arb_head_used,
+    input logic       arb_head_lost,
+    input logic       txa_dma_done,
+    input logic       txa_dma_sent
 );
+
+  a_arb_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> arb_used_q != 4'b1111 || txa_dma_done)
+  else $error("cm_dma: a fifth TLP taken by the TX arbiter while four wait on it");
+
+  a_arb_report :
+  assert property (@(posedge clk) disable iff (!rst_n) txa_dma_done |-> arb_head_used)
+  else $error("cm_dma: the TX arbiter reports a TLP the engine never handed it");
+
+  a_arb_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txa_dma_done && arb_head_used |-> txa_dma_sent == !arb_head_lost)
+  else
+    $error(
+        "cm_dma: the TX arbiter reports a TLP %s",
+        txa_dma_sent ? "sent after its ring lost bus mastering or entered FLR" :
+            "withdrawn that could go"
+    );
 
   a_count_max :
   assert property (@(posedge clk) disable iff (!rst_n) count_q + 3'(reserve) <= 3'd4)
@@ -379,5 +405,11 @@ bind cm_dma_out cm_dma_out_chk u_cm_dma_out_chk (
     .stage_valid (stage_valid),
     .wb_accept(wb_accept),
     .pop     (pop),
-    .reserve (reserve)
+    .reserve (reserve),
+    .take    (take),
+    .arb_used_q(arb_used_q),
+    .arb_head_used(arb_used_q[arb_rd_q]),
+    .arb_head_lost(arb_lost_q[arb_rd_q]),
+    .txa_dma_done(txa_dma_done),
+    .txa_dma_sent(txa_dma_sent)
 );

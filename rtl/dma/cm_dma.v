@@ -72,7 +72,9 @@ module cm_dma (
     input  wire                  txa_dma_ready,
     output wire                  dma_txa_sop,
     output wire                  dma_txa_eop,
-    output wire [`CM_BEAT_W-1:0] dma_txa_data
+    output wire [`CM_BEAT_W-1:0] dma_txa_data,
+    input  wire                  txa_dma_done,
+    input  wire                  txa_dma_sent
 );
 
   // The shared include files hold more fields than one module uses.
@@ -196,6 +198,10 @@ module cm_dma (
   wire [NR-1:0] kill_wb = cancel_wb | ~bus_master_q;
   wire [NR-1:0] kill_data = kill_wb | ~running;
   wire [NR-1:0] ats_off = ~ats_en[NR:1];
+
+  // The TX arbiter withdraws a ring's TLPs it holds when bus mastering is off
+  // or in FLR, from the same registers as these.
+  wire [NR-1:0] txa_kill = ~bus_master_q | flr_q;
 
   // RING RUN STATE
   wire [NR-1:0] alloc;
@@ -581,12 +587,15 @@ module cm_dma (
       .kill_wb       (kill_wb),
       .cancel_wb     (cancel_wb),
       .flr           (flr_q),
+      .txa_kill      (txa_kill),
       .buf_data      (buf_data),
       .dma_txa_valid (dma_txa_valid),
       .txa_dma_ready (txa_dma_ready),
       .dma_txa_sop   (dma_txa_sop),
       .dma_txa_eop   (dma_txa_eop),
       .dma_txa_data  (dma_txa_data),
+      .txa_dma_done  (txa_dma_done),
+      .txa_dma_sent  (txa_dma_sent),
       .dma_msix_valid(dma_msix_valid),
       .dma_msix_func (dma_msix_func),
       .dma_msix_vec  (dma_msix_vec),

@@ -32,6 +32,7 @@ module cm_dma_out (
     input wire [`CM_DMA_RINGS-1:0] kill_wb,
     input wire [`CM_DMA_RINGS-1:0] cancel_wb,  // write-back dropped with no redo
     input wire [`CM_DMA_RINGS-1:0] flr,
+    input wire [`CM_DMA_RINGS-1:0] txa_kill,  // bus mastering off or FLR, as the arbiter sees them
     input wire [`CM_DMA_BUFS*`CM_DMA_ENTRY_W-1:0] buf_data,
 
     // TX ARBITER, POSTED
@@ -40,6 +41,8 @@ module cm_dma_out (
     output wire                  dma_txa_sop,
     output wire                  dma_txa_eop,
     output reg  [`CM_BEAT_W-1:0] dma_txa_data,
+    input  wire                  txa_dma_done,
+    input  wire                  txa_dma_sent,
 
     // MSI-X
     output reg                  dma_msix_valid,
@@ -109,7 +112,7 @@ module cm_dma_out (
   // The head of the queue is sent in place and leaves when it is taken.
   reg active_q;
   reg [BEAT_CNT_W-1:0] beat_q;
-  reg [RW-1:0] send_ring_q;  // head ring a cycle late, for the statistics sums
+  reg [RW-1:0] send_ring_q;  // ring of the oldest TLP on the arbiter, for the statistics sums
   reg send_wb_q;  // head fields that steer the payload beats
   reg send_buf_q;
 
@@ -227,15 +230,11 @@ module cm_dma_out (
   // SEND
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      send_ring_q <= {RW{1'b0}};
-      send_wb_q   <= 1'b0;
-      send_buf_q  <= 1'b0;
-    end else begin
-      send_ring_q <= head_ring;
-      if (start) begin
-        send_wb_q  <= head_wb;
-        send_buf_q <= buf_q[head];
-      end
+      send_wb_q  <= 1'b0;
+      send_buf_q <= 1'b0;
+    end else if (start) begin
+      send_wb_q  <= head_wb;
+      send_buf_q <= buf_q[head];
     end
   end
 
@@ -290,12 +289,98 @@ module cm_dma_out (
   assign dma_txa_sop   = (beat_q == {BEAT_CNT_W{1'b0}});
   assign dma_txa_eop   = last_beat;
 
+  // ON THE ARBITER
+  // A TLP whose last beat the arbiter has taken waits here until the arbiter
+  // starts it on TX or withdraws it. The arbiter withdraws every TLP of a
+  // ring whose bus mastering was off or which was in FLR in any cycle from
+  // the one its first beat was taken, and it sees both through a register as
+  // the engine does. The same rule marks the record lost here at once, and
+  // the ring drops the TLP as it drops a write of its own. A TLP started on
+  // TX counts as taken.
+  localparam ARB_DEPTH = 4;  // TLPs the arbiter's posted port can hold whole
+  localparam ARB_AW = 2;
+
+  reg [ARB_DEPTH-1:0] arb_used_q;
+  reg [ARB_DEPTH-1:0] arb_wb_q;
+  reg [ARB_DEPTH-1:0] arb_msg0_q;
+  reg [ARB_DEPTH-1:0] arb_msg1_q;
+  reg [ARB_DEPTH-1:0] arb_cancel_q;
+  reg [ARB_DEPTH-1:0] arb_lost_q;
+  reg [RW-1:0] arb_ring_q[0:ARB_DEPTH-1];
+  reg [ARB_AW-1:0] arb_wr_q;
+  reg [ARB_AW-1:0] arb_rd_q;
+  reg send_lost_q;
+
+  wire head_cancel = cancel_q[head] || cancel_wb_q[head_ring];
+  wire send_lost = ((beat_q != {BEAT_CNT_W{1'b0}}) && send_lost_q) || txa_kill[head_ring];
+  wire [ARB_AW-1:0] arb_head = arb_rd_q;
+  wire [RW-1:0] arb_head_ring = arb_ring_q[arb_head];
+  wire arb_sent = txa_dma_done && txa_dma_sent;
+  reg [ARB_DEPTH-1:0] arb_lose;
+  reg [ARB_DEPTH-1:0] arb_cancel;  // as head_cancel
+  integer a;
+
+  always @(*) begin
+    for (a = 0; a < ARB_DEPTH; a = a + 1) begin
+      arb_cancel[a] = arb_cancel_q[a] || cancel_wb_q[arb_ring_q[a]];
+      arb_lose[a] = arb_used_q[a] && !arb_lost_q[a] && txa_kill[arb_ring_q[a]] &&
+          !(txa_dma_done && (arb_head == a[ARB_AW-1:0]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_lost_q  <= 1'b0;
+      arb_used_q   <= {ARB_DEPTH{1'b0}};
+      arb_wb_q     <= {ARB_DEPTH{1'b0}};
+      arb_msg0_q   <= {ARB_DEPTH{1'b0}};
+      arb_msg1_q   <= {ARB_DEPTH{1'b0}};
+      arb_cancel_q <= {ARB_DEPTH{1'b0}};
+      arb_lost_q   <= {ARB_DEPTH{1'b0}};
+      arb_wr_q     <= {ARB_AW{1'b0}};
+      arb_rd_q     <= {ARB_AW{1'b0}};
+      send_ring_q  <= {RW{1'b0}};
+      for (a = 0; a < ARB_DEPTH; a = a + 1) begin
+        arb_ring_q[a] <= {RW{1'b0}};
+      end
+    end else begin
+      if (active_q && (beat_go || beat_q != {BEAT_CNT_W{1'b0}})) begin
+        send_lost_q <= send_lost;
+      end
+      arb_lost_q <= arb_lost_q | arb_lose;
+      for (a = 0; a < ARB_DEPTH; a = a + 1) begin
+        if (arb_used_q[a] && arb_wb_q[a] && cancel_wb_q[arb_ring_q[a]]) begin
+          arb_cancel_q[a] <= 1'b1;
+        end
+      end
+      // With all places used, a report and a take in one cycle name the
+      // same place, so the take is written last.
+      if (txa_dma_done) begin
+        arb_used_q[arb_head] <= 1'b0;
+        arb_rd_q             <= arb_rd_q + 1'b1;
+      end
+      if (take) begin
+        arb_used_q[arb_wr_q]   <= 1'b1;
+        arb_wb_q[arb_wr_q]     <= head_wb;
+        arb_msg0_q[arb_wr_q]   <= msg0_q[head];
+        arb_msg1_q[arb_wr_q]   <= msg1_q[head];
+        arb_cancel_q[arb_wr_q] <= head_cancel;
+        arb_lost_q[arb_wr_q]   <= send_lost;
+        arb_ring_q[arb_wr_q]   <= head_ring;
+        arb_wr_q               <= arb_wr_q + 1'b1;
+      end
+      send_ring_q <= arb_ring_q[arb_rd_q+{{(ARB_AW-1) {1'b0}}, txa_dma_done}];
+    end
+  end
+
   // EVENTS
   // The ring has already forgotten a cancelled write-back and may have queued
   // one for its next enable, so the old one must not end or repeat it. The
   // cancel is registered first for timing. A drop in its first cycle meets the
-  // ring's own clear, so the late copy and the mark are enough.
-  wire head_cancel = cancel_q[head] || cancel_wb_q[head_ring];
+  // ring's own clear, so the late copy and the mark are enough. A ring has
+  // one entry and one write-back out at a time, and a write-back is queued
+  // only once its ring's entry has ended, so no two sources below name the
+  // same event of one ring in a cycle.
 
   // A write queued while its function was in FLR is not counted as a discard,
   // because the FLR cleared the count and the drop may come after it ends.
@@ -311,19 +396,51 @@ module cm_dma_out (
     wb_redo      = {NR{1'b0}};
     wb_redo_shut = {NR{1'b0}};
     wb_redo_msg  = {NR{1'b0}};
-    if (pop && !head_wb) begin
-      take_data[head_ring] = take;
-      discard[head_ring]   = drop && !flr_seen_q[head];
+
+    // dropped at the head of the queue
+    if (drop && !head_wb) begin
+      discard[head_ring]   = !flr_seen_q[head];
       entry_end[head_ring] = 1'b1;
     end
-    if (pop && head_wb) begin
-      take_wb[head_ring] = take;
-    end
     if (pop && head_wb && !head_cancel) begin
-      wb_done[head_ring]      = 1'b1;
+      wb_done[head_ring]      = drop;
       wb_redo[head_ring]      = drop;
       wb_redo_shut[head_ring] = drop && msg1_q[head];
       wb_redo_msg[head_ring]  = drop && msg0_q[head];
+    end
+
+    // taken already lost, or lost on the arbiter
+    if (take && send_lost && !head_wb) begin
+      discard[head_ring]   = !flr[head_ring];
+      entry_end[head_ring] = 1'b1;
+    end
+    if (take && send_lost && head_wb && !head_cancel) begin
+      wb_done[head_ring]      = 1'b1;
+      wb_redo[head_ring]      = 1'b1;
+      wb_redo_shut[head_ring] = msg1_q[head];
+      wb_redo_msg[head_ring]  = msg0_q[head];
+    end
+    for (a = 0; a < ARB_DEPTH; a = a + 1) begin
+      if (arb_lose[a] && !arb_wb_q[a]) begin
+        discard[arb_ring_q[a]]   = !flr[arb_ring_q[a]];
+        entry_end[arb_ring_q[a]] = 1'b1;
+      end
+      if (arb_lose[a] && arb_wb_q[a] && !arb_cancel[a]) begin
+        wb_done[arb_ring_q[a]]      = 1'b1;
+        wb_redo[arb_ring_q[a]]      = 1'b1;
+        wb_redo_shut[arb_ring_q[a]] = arb_msg1_q[a];
+        wb_redo_msg[arb_ring_q[a]]  = arb_msg0_q[a];
+      end
+    end
+
+    // started on TX
+    if (arb_sent && !arb_wb_q[arb_head]) begin
+      take_data[arb_head_ring] = 1'b1;
+      entry_end[arb_head_ring] = 1'b1;
+    end
+    if (arb_sent && arb_wb_q[arb_head]) begin
+      take_wb[arb_head_ring] = 1'b1;
+      wb_done[arb_head_ring] = !arb_cancel[arb_head];
     end
   end
 
@@ -353,8 +470,12 @@ module cm_dma_out (
 
   // MSI-X REQUESTS
   // A write-back that carries both vectors sends vector 1 in the next cycle.
-  // Write-backs are two beats long, so that cycle never takes another one.
-  reg second_q;
+  // Write-backs are two beats long, so the arbiter starts no other one in
+  // that cycle.
+  reg  second_q;
+  wire arb_msg0 = arb_msg0_q[arb_head];
+  wire arb_msg1 = arb_msg1_q[arb_head];
+  wire arb_wb_sent = arb_sent && arb_wb_q[arb_head];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,14 +484,14 @@ module cm_dma_out (
       dma_msix_vec   <= 1'b0;
       second_q       <= 1'b0;
     end else begin
-      second_q <= take && head_wb && msg0_q[head] && msg1_q[head];
+      second_q <= arb_wb_sent && arb_msg0 && arb_msg1;
       if (second_q) begin
         dma_msix_valid <= 1'b1;
         dma_msix_vec   <= CM_VEC_RING_ERR[0];
       end else begin
-        dma_msix_valid <= take && head_wb && (msg0_q[head] || msg1_q[head]);
-        dma_msix_func  <= head_func;
-        dma_msix_vec   <= msg0_q[head] ? CM_VEC_THRESH[0] : CM_VEC_RING_ERR[0];
+        dma_msix_valid <= arb_wb_sent && (arb_msg0 || arb_msg1);
+        dma_msix_func  <= cm_dma_func_of(arb_head_ring);
+        dma_msix_vec   <= arb_msg0 ? CM_VEC_THRESH[0] : CM_VEC_RING_ERR[0];
       end
     end
   end

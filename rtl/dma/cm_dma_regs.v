@@ -274,10 +274,11 @@ module cm_dma_regs (
   // STATISTICS
   // Entries and write-backs count in the cycle after the take, as the
   // producer does, so a read never misses a write that was taken before it.
-  // The take arrives late from the TX arbiter and only selects a sum made a
-  // cycle earlier for the ring being sent, which no take can change while
-  // its TLP is out. Discards and shutdowns send no TLP and count one cycle
-  // later.
+  // A take is the start on TX of the oldest TLP the engine has on the TX
+  // arbiter, and it only selects a sum made a cycle earlier for that TLP's
+  // ring. The engine's TLPs start at least two cycles apart, so no take
+  // changes the sum in between. Discards and shutdowns send no TLP and count
+  // one cycle later.
   reg [STAT_W-1:0] entries_next_q;
   reg [STAT_W-1:0] wbs_next_q;
   reg [NR-1:0] discard_q;

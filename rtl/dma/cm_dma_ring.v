@@ -209,7 +209,9 @@ module cm_dma_ring (
       // PICK REQUESTS
       // Registered for timing. A ring's own events cannot make a registered
       // request wrong, because its producer moves only while it has an entry
-      // out and the bit of a ring just picked is cleared at once.
+      // out and the bit of a ring just picked is cleared at once. A
+      // write-back waits for the entry out to end, so that it reports the
+      // entry only once the TX arbiter has started it.
       reg ready_q;
       reg wb_due_q;
 
@@ -220,7 +222,7 @@ module cm_dma_ring (
         end else begin
           ready_q <= ready_base && !inflight_q && (since_wb_q < WB_AFTER) && !alloc[g];
           wb_due_q <= !wb_queued_q && bus_master[g] && enabled[g] && !flr[g] &&
-                      (wb_normal || shutdown_pending_q) && !wb_pick[g];
+                      (wb_normal || (shutdown_pending_q && !inflight_q)) && !wb_pick[g];
         end
       end
 
