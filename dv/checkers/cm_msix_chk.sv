@@ -20,6 +20,8 @@ module cm_msix_chk (
     input logic         msix_txa_sop,
     input logic         msix_txa_eop,
     input logic [127:0] msix_txa_data,
+    input logic         txa_msix_done,
+    input logic         txa_msix_sent,
     input logic [ 65:0] pending_q,
     input logic [ 65:0] table_mask_q,
     input logic [  6:0] out_index_q
@@ -118,21 +120,83 @@ module cm_msix_chk (
     if (ctl_msix_err) event_vec[1] = 1'b1;
   end
 
-  // Pending bits as the host sees them: set by an event, cleared when the
-  // message's last beat is taken unless an event arrives in that cycle.
+  // MESSAGES ON THE TX ARBITER
+  // The arbiter withdraws a message whose first beat it took when bus
+  // mastering of its function is off or the function is in FLR in any cycle
+  // until the message starts on TX, and it sees both a cycle late. The
+  // vector is then pending again. The arbiter reports each message, oldest
+  // first, as started or withdrawn.
+  typedef struct {
+    int index;
+    bit lost;
+  } held_t;
+
+  logic [NF-1:0] kill_q;
+  held_t held[$];
+  bit port_lost_q;  // the message on the port, since its first beat was taken
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_q <= '1;
+    end else begin
+      kill_q <= ~bus_master_en | ctl_flr_busy;
+    end
+  end
+
+  // Pending bits as the host sees them: set by an event or a withdrawal,
+  // cleared when the message's last beat is taken unless an event arrives in
+  // that cycle.
   logic [NV-1:0] expect_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expect_pending_q <= '0;
+      held.delete();
+      port_lost_q <= 1'b0;
     end else begin
+      logic [NV-1:0] lost_now;
+      bit port_lost;
+      lost_now  = '0;
+      port_lost = (inside_q && port_lost_q) || kill_q[out_func];
+      if (msix_txa_valid && txa_msix_ready) port_lost_q <= port_lost;
+
+      foreach (held[n]) begin
+        if (!held[n].lost && kill_q[held[n].index/2] && !(txa_msix_done && n == 0)) begin
+          held[n].lost = 1'b1;
+          lost_now[held[n].index] = 1'b1;
+        end
+      end
+      if (txa_msix_done) begin
+        if (held.size() == 0) begin
+          $error("cm_msix: the TX arbiter reports a message that it never took");
+        end else begin
+          a_sent_as_kept :
+          assert (txa_msix_sent == !held[0].lost)
+          else
+            $error(
+                "cm_msix: vector %0d reported %s by the TX arbiter",
+                held[0].index,
+                txa_msix_sent ? "sent after it was withdrawn" : "withdrawn while it could go"
+            );
+          void'(held.pop_front());
+        end
+      end
+      if (last_taken) begin
+        held.push_back('{index: int'(out_index_q), lost: port_lost});
+        if (port_lost) lost_now[out_index_q] = 1'b1;
+      end
+
       for (int i = 0; i < NV; i++) begin
         if (ctl_flr_busy[i/2]) expect_pending_q[i] <= 1'b0;
-        else if (event_vec[i]) expect_pending_q[i] <= 1'b1;
+        else if (event_vec[i] || lost_now[i]) expect_pending_q[i] <= 1'b1;
         else if (last_taken && out_index_q == i) expect_pending_q[i] <= 1'b0;
       end
     end
   end
+
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) held.size() <= 4)
+  else $error("cm_msix: %0d messages on the TX arbiter, more than its posted port holds", held.size());
 
   a_start_pending :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> expect_pending_q[out_index_q])
@@ -206,6 +270,8 @@ bind cm_msix cm_msix_chk u_cm_msix_chk (
     .msix_txa_sop    (msix_txa_sop),
     .msix_txa_eop    (msix_txa_eop),
     .msix_txa_data   (msix_txa_data),
+    .txa_msix_done   (txa_msix_done),
+    .txa_msix_sent   (txa_msix_sent),
     .pending_q       (pending_q),
     .table_mask_q    (table_mask_q),
     .out_index_q     (out_index_q)

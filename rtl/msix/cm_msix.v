@@ -34,7 +34,9 @@ module cm_msix (
     input  wire                  txa_msix_ready,
     output wire                  msix_txa_sop,
     output wire                  msix_txa_eop,
-    output wire [`CM_BEAT_W-1:0] msix_txa_data
+    output wire [`CM_BEAT_W-1:0] msix_txa_data,
+    input  wire                  txa_msix_done,
+    input  wire                  txa_msix_sent
 );
 
   // The shared include files hold more fields than one module uses.
@@ -135,10 +137,7 @@ module cm_msix (
   // OUTPUT STAGE
   reg out_valid_q;
   reg out_payload_q;  // the payload beat is offered
-  // The vector bit of the index is read only by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [IW-1:0] out_index_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [NV-1:0] out_hot_q;  // out_index_q as one bit, zero while idle
   reg [CM_BEAT_W-1:0] out_beat_q;
   reg [31:0] out_data_q;
@@ -155,10 +154,81 @@ module cm_msix (
   wire out_done = out_take && out_payload_q;
   wire [NV-1:0] done_hot = out_done ? out_hot_q : {NV{1'b0}};
 
+  // ON THE ARBITER
+  // A message whose last beat the arbiter has taken waits here until the
+  // arbiter starts it on TX or withdraws it. The arbiter withdraws every
+  // message of a function whose bus mastering was off or which was in FLR in
+  // any cycle from the one its first beat was taken, and it sees both
+  // through a register, as here. The same rule marks the record lost at once
+  // and sets its pending bit again, as for a message withdrawn before the
+  // arbiter took it.
+  localparam ARB_DEPTH = 4;  // messages the arbiter's posted port can hold whole
+  localparam ARB_AW = 2;
+
+  reg [NF-1:0] master_q;
+  reg [NF-1:0] flr_q;
+  wire [NF-1:0] kill = ~master_q | flr_q;
+  reg out_lost_q;
+  reg [ARB_DEPTH-1:0] arb_used_q;
+  reg [ARB_DEPTH-1:0] arb_lost_q;
+  reg [IW-1:0] arb_index_q[0:ARB_DEPTH-1];
+  reg [ARB_AW-1:0] arb_wr_q;
+  reg [ARB_AW-1:0] arb_rd_q;
+  reg [ARB_DEPTH-1:0] arb_lose;
+  reg [NV-1:0] lost_hot;
+  wire [CM_FUNC_W-1:0] port_func = out_index_q[IW-1:1];
+  wire out_lost = (out_payload_q && out_lost_q) || kill[port_func];
+  wire arb_sent = txa_msix_done && txa_msix_sent;
+
+  always @(*) begin
+    lost_hot = (out_done && out_lost) ? out_hot_q : {NV{1'b0}};
+    for (i = 0; i < ARB_DEPTH; i = i + 1) begin
+      arb_lose[i] = arb_used_q[i] && !arb_lost_q[i] && kill[arb_index_q[i][IW-1:1]] &&
+          !(txa_msix_done && (arb_rd_q == i[ARB_AW-1:0]));
+      if (arb_lose[i]) begin
+        lost_hot = lost_hot | decode(arb_index_q[i]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      master_q   <= {NF{1'b0}};
+      flr_q      <= {NF{1'b0}};
+      out_lost_q <= 1'b0;
+      arb_used_q <= {ARB_DEPTH{1'b0}};
+      arb_lost_q <= {ARB_DEPTH{1'b0}};
+      arb_wr_q   <= {ARB_AW{1'b0}};
+      arb_rd_q   <= {ARB_AW{1'b0}};
+      for (i = 0; i < ARB_DEPTH; i = i + 1) begin
+        arb_index_q[i] <= {IW{1'b0}};
+      end
+    end else begin
+      master_q <= bus_master_en;
+      flr_q    <= ctl_flr_busy;
+      if (out_take || out_payload_q) begin
+        out_lost_q <= out_lost;
+      end
+      arb_lost_q <= arb_lost_q | arb_lose;
+      // With all places used, a report and a take in one cycle name the
+      // same place, so the take is written last.
+      if (txa_msix_done) begin
+        arb_used_q[arb_rd_q] <= 1'b0;
+        arb_rd_q             <= arb_rd_q + 1'b1;
+      end
+      if (out_done) begin
+        arb_used_q[arb_wr_q]  <= 1'b1;
+        arb_lost_q[arb_wr_q]  <= out_lost;
+        arb_index_q[arb_wr_q] <= out_index_q;
+        arb_wr_q              <= arb_wr_q + 1'b1;
+      end
+    end
+  end
+
   // PENDING BITS
   // An event in the cycle the last beat is taken wins over the clear, so the
   // vector is sent again.
-  wire [NV-1:0] pending_d = ~flr_vec & ((pending_q & ~done_hot) | event_hot);
+  wire [NV-1:0] pending_d = ~flr_vec & ((pending_q & ~done_hot) | event_hot | lost_hot);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,8 +352,9 @@ module cm_msix (
 
   // FLR PROGRESS
   // FLR withdraws a descriptor not yet taken, but a message whose descriptor
-  // was taken must finish, so the FLR of its function waits for its last beat.
-  wire [CM_FUNC_W-1:0] out_func = out_index_q[IW-1:1];
+  // was taken must finish on the port, so the FLR of its function waits for
+  // its last beat. The arbiter then withdraws it.
+  wire [CM_FUNC_W-1:0] out_func = port_func;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,18 +372,20 @@ module cm_msix (
   assign msix_txa_data  = out_beat_q;
 
   // MESSAGE COUNTS
-  // The count of the function is read in the cycle its last beat is taken
-  // and written back one cycle later, when the increment is the only logic
-  // left. Messages end at most every second cycle, so the value read cannot
-  // be stale. A count cleared by FLR in the read cycle is read as zero.
+  // A message counts when it starts on TX. The count of its function is read
+  // in that cycle and written back one cycle later, when the increment is the
+  // only logic left. Messages start at most every second cycle, so the value
+  // read cannot be stale. A count cleared by FLR in the read cycle is read as
+  // zero.
   reg count_valid_q;
   reg [NF-1:0] count_hot_q;
   reg [31:0] count_base_q;
-  reg [NF-1:0] out_func_hot;
+  reg [NF-1:0] sent_func_hot;
+  wire [CM_FUNC_W-1:0] sent_func = arb_index_q[arb_rd_q][IW-1:1];
 
   always @(*) begin
     for (i = 0; i < NF; i = i + 1) begin
-      out_func_hot[i] = |out_hot_q[CM_MSIX_VECS*i+:CM_MSIX_VECS];
+      sent_func_hot[i] = (sent_func == i[CM_FUNC_W-1:0]);
     end
   end
 
@@ -322,9 +395,9 @@ module cm_msix (
       count_hot_q   <= {NF{1'b0}};
       count_base_q  <= 32'd0;
     end else begin
-      count_valid_q <= out_done;
-      count_hot_q   <= out_func_hot;
-      count_base_q  <= ctl_flr_busy[out_func] ? 32'd0 : msgs_q[out_func];
+      count_valid_q <= arb_sent;
+      count_hot_q   <= sent_func_hot;
+      count_base_q  <= ctl_flr_busy[sent_func] ? 32'd0 : msgs_q[sent_func];
     end
   end
 
