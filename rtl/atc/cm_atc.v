@@ -57,6 +57,10 @@ module cm_atc (
     output wire         atc_txa_inv_sop,
     output wire         atc_txa_inv_eop,
     output wire [127:0] atc_txa_inv_data,
+    input  wire         txa_atc_req_done,
+    input  wire         txa_atc_req_sent,
+    input  wire [  5:0] txa_atc_req_func,
+    input  wire [  9:0] txa_atc_req_tag,
 
     // FUNCTION CONTROL
     output wire         atc_ctl_err_valid,
@@ -229,6 +233,7 @@ module cm_atc (
   );
 
   // REQUEST SLOTS
+  wire req_dropped;
 
   assign atc_txa_req_sop = 1'b1;
   assign atc_txa_req_eop = 1'b1;
@@ -271,6 +276,11 @@ module cm_atc (
       .req_valid    (atc_txa_req_valid),
       .req_ready    (txa_atc_req_ready),
       .req_data     (atc_txa_req_data),
+      .req_done     (txa_atc_req_done),
+      .req_sent     (txa_atc_req_sent),
+      .req_done_func(txa_atc_req_func),
+      .req_done_tag (txa_atc_req_tag),
+      .req_dropped  (req_dropped),
       .stop_valid   (atc_dma_stop_valid),
       .stop_func    (atc_dma_stop_func),
       .stop_cause   (atc_dma_stop_cause),
@@ -320,8 +330,9 @@ module cm_atc (
       fill_q  <= {NF{1'b0}};
       clear_q <= {NF{1'b0}};
     end else begin
-      fill_q  <= inst_fill ? (one << inst_func) : {NF{1'b0}};
-      clear_q <= (clr_valid ? (one << clr_func) : {NF{1'b0}}) | ats_fall | flr_rise;
+      fill_q <= inst_fill ? (one << inst_func) : {NF{1'b0}};
+      clear_q <= (clr_valid ? (one << clr_func) : {NF{1'b0}}) | ats_fall | flr_rise |
+          (req_dropped ? (one << txa_atc_req_func) : {NF{1'b0}});
     end
   end
 

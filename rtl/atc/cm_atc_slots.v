@@ -44,10 +44,15 @@ module cm_atc_slots (
     output wire        inst_cur,
     output wire        inst_next,
 
-    // translation requests to the TX arbiter
+    // translation requests to the TX arbiter, and their start or withdrawal
     output reg          req_valid,
     input  wire         req_ready,
     output wire [127:0] req_data,
+    input  wire         req_done,
+    input  wire         req_sent,
+    input  wire [  5:0] req_done_func,
+    input  wire [  9:0] req_done_tag,
+    output wire         req_dropped,    // a withdrawn request freed its slot
 
     // ring stop and error report
     output reg         stop_valid,
@@ -191,12 +196,25 @@ module cm_atc_slots (
   wire cpl_fault = cpl_good && !cpl_success;
   wire [1:0] cpl_kind = (cpl_status == CM_CPL_SC) ? FAULT_W : (cpl_status == CM_CPL_UR) ? FAULT_UR : FAULT_CA;
 
+  // WITHDRAWN REQUESTS
+  // The TX arbiter drops a request of a function that lost bus mastering or
+  // ATS enable or entered FLR while the request waited. No completion can
+  // come for it, so its slot is freed at once and takes no timeout, and the
+  // function is pulsed as cleared so that its ring asks again.
+  wire [SLW-1:0] done_slot = req_done_tag[SLW-1:0];
+  wire done_match = req_done && (req_done_tag[9:SLW+GW] == 2'd0) &&
+      (func_q[done_slot] == req_done_func) && (gen_q[done_slot] == req_done_tag[SLW+GW-1:SLW]);
+  wire drop_now = done_match && !req_sent && (st_q[done_slot] == ST_WAIT);
+  wire [NS-1:0] drop_vec = drop_now ? ({{(NS - 1) {1'b0}}, 1'b1} << done_slot) : {NS{1'b0}};
+
+  assign req_dropped = drop_now;
+
   // TIMEOUT PICK
   // One timeout is taken per cycle and only in a cycle without a completion,
   // so RX is held while one waits.
-  wire [NS-1:0] due_wait = due_q & wait_vec;
-  wire [NS-1:0] to_vec = due_wait & ~(due_wait - 1'b1);
-  reg [SLW-1:0] to_slot;
+  wire [ NS-1:0] due_wait = due_q & wait_vec & ~drop_vec;
+  wire [ NS-1:0] to_vec = due_wait & ~(due_wait - 1'b1);
+  reg  [SLW-1:0] to_slot;
 
   always @(*) begin
     to_slot = {SLW{1'b0}};
@@ -489,6 +507,11 @@ module cm_atc_slots (
         if ((send_vec[s] || wait_vec[s]) && overlap[s]) begin
           stale_q[s] <= 1'b1;
         end
+
+        if (drop_vec[s]) begin
+          st_q[s]  <= ST_FREE;
+          due_q[s] <= 1'b0;
+        end
       end
     end
   end
@@ -501,7 +524,7 @@ module cm_atc_slots (
   always @(*) begin
     for (s = 0; s < NS; s = s + 1) begin
       due_wait_next[s] = wait_vec[s] && !(req_take && req_vec[s]) && !expire_vec[s]
-          && !(cpl_vec[s] && cpl_live) && (due_q[s] || (now_q == deadline_q[s]));
+          && !(cpl_vec[s] && cpl_live) && !drop_vec[s] && (due_q[s] || (now_q == deadline_q[s]));
     end
   end
 
@@ -613,7 +636,7 @@ module cm_atc_slots (
     end
   end
 
-  assign ev_req   = req_take;
+  assign ev_req   = req_done && req_sent;
   assign ev_fault = fault_now;
   assign ev_unexp = cpl_unexp || cpl_stale;
 

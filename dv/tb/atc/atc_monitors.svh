@@ -370,6 +370,48 @@ function automatic void request_sent(bit [127:0] d);
   agent_request(r);
 endfunction
 
+// A request dropped by the TX arbiter never reaches the host, which the
+// model took it to at once. The arbiter reports it within 4 cycles, before
+// any answer is built, so the answer is taken back here. The cache frees
+// the slot and pulses the function as cleared, so its ring asks again and
+// no retry or request is owed for the page.
+function automatic void request_dropped(held_req_t h);
+  atc_req r = h.req;
+  int f = r.func;
+  n_req_drops++;
+  txa_dropped.push_back(h);
+  c_reqs--;
+  r.state = REQ_DONE;
+  for (int i = answers.size() - 1; i >= 0; i--) begin
+    if (answers[i].req == r) begin
+      if (answers[i].answer != ANS_OK && answers[i].answer != ANS_LATE) agent_faulting[f]--;
+      answers.delete(i);
+      answer_at.delete(i);
+    end
+  end
+  clear_cause_until[f] = cycle + 2 * PULSE_SLACK;
+  for (int i = exp_retry.size() - 1; i >= 0; i--)
+    if (exp_retry[i].func == f && exp_retry[i].page == r.page) exp_retry.delete(i);
+  for (int i = exp_miss.size() - 1; i >= 0; i--)
+    if (exp_miss[i].func == f && exp_miss[i].page == r.page) exp_miss.delete(i);
+endfunction
+
+function automatic void drive_txa();
+  txa_atc_req_done <= 1'b0;
+  foreach (on_txa[i]) begin
+    int f = int'(on_txa[i].data[CM_TD_FUNC_LO+:CM_FUNC_W]);
+    if (f < CM_NFUNC && (!bm_want[f] || !ats_want[f] || flr_want[f])) on_txa[i].lost = 1;
+  end
+  if (on_txa.size() > 0 && on_txa[0].due <= cycle) begin
+    held_req_t h = on_txa.pop_front();
+    txa_atc_req_done <= 1'b1;
+    txa_atc_req_sent <= !h.lost;
+    txa_atc_req_func <= h.data[CM_TD_FUNC_LO+:CM_FUNC_W];
+    txa_atc_req_tag  <= h.data[CM_TD_TAG_LO+:10];
+    if (h.lost) request_dropped(h);
+  end
+endfunction
+
 function automatic void monitor_req();
   if (atc_txa_req_valid === 1'b1) begin
     if (req_prev_valid && atc_txa_req_data !== req_prev_data) begin
@@ -389,7 +431,15 @@ function automatic void monitor_req();
     fail("translation request withdrawn before it was taken");
   end
   if (atc_txa_req_valid === 1'b1 && txa_atc_req_ready) begin
+    held_req_t h;
     request_sent(atc_txa_req_data);
+    h.data = atc_txa_req_data;
+    h.req  = slot_req[int'(atc_txa_req_data[CM_TD_TAG_LO+:CM_ATC_SLOT_W])];
+    h.due  = cycle + pick(1, 4);
+    if (h.due <= txa_last_due) h.due = txa_last_due + 1;
+    h.lost = 0;
+    txa_last_due = h.due;
+    on_txa.push_back(h);
     req_prev_valid = 0;
   end else begin
     req_prev_valid = (atc_txa_req_valid === 1'b1);
@@ -885,6 +935,7 @@ function automatic void drive_all();
   drive_lookup(generating);
   drive_rx();
   txa_atc_req_ready <= !hold_req_ready && chance(req_ready_pct);
+  drive_txa();
   txa_atc_inv_ready <= !hold_inv_ready && chance(inv_ready_pct);
 endfunction
 
@@ -908,6 +959,7 @@ always @(posedge clk) begin
     rb_valid <= 1'b0;
     dma_atc_oldest <= '0;
     txa_atc_req_ready <= 1'b0;
+    txa_atc_req_done <= 1'b0;
     txa_atc_inv_ready <= 1'b0;
     ats_en <= ats_want;
     bus_master_en <= bm_want;

@@ -146,6 +146,7 @@ endfunction
 
 function automatic bit settled();
   if (rx_queue.size() != 0 || rx_cur != null || answers.size() != 0 || held.size() != 0) return 0;
+  if (on_txa.size() != 0) return 0;
   if (invals_open != 0 || writes.size() != 0 || lk_flight.size() != 0 || lk_busy) return 0;
   if (lk_raw.size() != 0 || rb_queue.size() != 0) return 0;
   if (exp_retry.size() != 0 || exp_miss.size() != 0 || exp_err.size() != 0) return 0;
@@ -567,6 +568,58 @@ task automatic test_sweep_fault();
   settle();
 endtask
 
+// Requests dropped by the TX arbiter: bus mastering of the function falls,
+// or its ATS enable, while a request waits on the arbiter. The host then
+// answers the dropped request anyway with a good translation. No request is
+// open for it, so the answer is reported as unexpected and never installed,
+// and the ring asks for its page again once it may.
+task automatic test_withdraw();
+  int f = 6;
+  int rounds = 0;
+  set_timeout(4096);
+  start_ring(f, 8);
+  generating = 1;
+  wait_ring(f, 3000);
+  for (int it = 0; it < 24; it++) begin
+    lookup_t op;
+    int n = 0;
+    int dropped = txa_dropped.size();
+    op.kind = LOOKUP_KIND_PREFETCH;
+    op.func = f;
+    op.page = ring_base[f] + page_t'(64 + it);
+    op.from_ring = 0;
+    lk_raw.push_back(op);
+    while (on_txa.size() == 0 && n < 2000) begin
+      @(negedge clk);
+      n++;
+    end
+    if (it % 2 == 0) bm_want[f] = 0;
+    else ats_want[f] = 0;
+    run_for(12);
+    if (txa_dropped.size() > dropped) begin
+      held_req_t h = txa_dropped[txa_dropped.size()-1];
+      atc_tlp t = new();
+      rounds++;
+      t.func = f;
+      t.answer = ANS_OK;
+      t.tag = h.data[CM_TD_TAG_LO+:8];
+      t.beats.push_back(cpl_header(agent_id[f], rid_table[f], t.tag, ANS_OK));
+      t.beats.push_back(xlat_data({$urandom, $urandom}, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0));
+      rx_queue.push_back(t);
+    end
+    run_for(pick(40, 120));
+    if (!ats_want[f]) remap_silent(f, ring_base[f]);
+    bm_want[f]  = 1;
+    ats_want[f] = 1;
+    wait_ring(f, 6000);
+    run_for(pick(50, 200));
+  end
+  if (rounds < 12)
+    fail($sformatf("only %0d of 24 requests were dropped while they waited on the arbiter", rounds));
+  $display("tb_atc withdraw: %0d dropped requests answered", rounds);
+  settle();
+endtask
+
 // FLR with queued and pending invalidates.
 task automatic test_flr();
   set_timeout(4096);
@@ -721,7 +774,7 @@ initial begin
       event_gap = 150;
       with_resets = 1;
     end
-    "regs", "p1", "p2", "late", "fault", "sweep", "sweep_fault", "flr", "ats", "dr10": begin
+    "regs", "p1", "p2", "late", "fault", "sweep", "sweep_fault", "withdraw", "flr", "ats", "dr10": begin
       answer_pct = '{100, 0, 0, 0, 0, 0};
       long_pct   = 0;
     end
@@ -741,6 +794,7 @@ initial begin
     "fault": test_fault();
     "sweep": test_sweep();
     "sweep_fault": test_sweep_fault();
+    "withdraw": test_withdraw();
     "flr": test_flr();
     "ats": test_ats();
     "dr10": test_dr10();
@@ -755,6 +809,7 @@ initial begin
            n_invals, n_inv_cpls, n_drain_checks, n_dead_checks);
   $display("tb_atc %s: %0d resets, %0d timed-out slots reused, most invalidates open %0d", test,
            n_resets, n_slot_reuse, invals_open_max);
+  $display("tb_atc %s: %0d requests dropped on the TX arbiter", test, n_req_drops);
   if (n_answers == 0 || n_reqs == 0) fail("no lookups answered or no requests sent");
   if (errors != 0) $fatal(1, "tb_atc %s: FAILED with %0d errors", test, errors);
   $display("tb_atc %s: PASSED", test);

@@ -70,6 +70,10 @@ module tb_atc;
   logic         atc_txa_inv_sop;
   logic         atc_txa_inv_eop;
   logic [127:0] atc_txa_inv_data;
+  logic         txa_atc_req_done = 1'b0;
+  logic         txa_atc_req_sent = 1'b0;
+  logic [  5:0] txa_atc_req_func = '0;
+  logic [  9:0] txa_atc_req_tag = '0;
   logic         atc_ctl_err_valid;
   logic [  5:0] atc_ctl_err_func;
   logic [127:0] atc_ctl_err_hdr;
@@ -122,6 +126,10 @@ module tb_atc;
       .atc_txa_inv_sop(atc_txa_inv_sop),
       .atc_txa_inv_eop(atc_txa_inv_eop),
       .atc_txa_inv_data(atc_txa_inv_data),
+      .txa_atc_req_done(txa_atc_req_done),
+      .txa_atc_req_sent(txa_atc_req_sent),
+      .txa_atc_req_func(txa_atc_req_func),
+      .txa_atc_req_tag(txa_atc_req_tag),
       .atc_ctl_err_valid(atc_ctl_err_valid),
       .atc_ctl_err_func(atc_ctl_err_func),
       .atc_ctl_err_hdr(atc_ctl_err_hdr)
@@ -165,6 +173,16 @@ module tb_atc;
     int     cause;
     longint due;
   } expect_stop_t;
+
+  // A translation request on the TX arbiter, which sends it a few cycles
+  // after it takes it, or drops it if its function loses bus mastering or ATS
+  // enable or enters FLR meanwhile
+  typedef struct {
+    bit [127:0] data;
+    atc_req     req;
+    longint     due;
+    bit         lost;
+  } held_req_t;
 
   // TEST SETTINGS
   string test;
@@ -285,6 +303,9 @@ module tb_atc;
   longint clear_cause_until[CM_NFUNC];
   bit req_prev_valid;
   bit [127:0] req_prev_data;
+  held_req_t on_txa[$];
+  held_req_t txa_dropped[$];  // requests the arbiter dropped, for tests that answer them
+  longint txa_last_due;
   bit inv_prev_valid;
   bit [127:0] inv_prev_data;
 
@@ -336,6 +357,7 @@ module tb_atc;
   int n_slot_reuse;
   int n_late;
   int n_invals;
+  int n_req_drops;
 
   function automatic void fail(string what);
     errors++;
@@ -493,6 +515,9 @@ module tb_atc;
     forced_answer.delete();
     forced_latency.delete();
     held.delete();
+    on_txa.delete();
+    txa_dropped.delete();
+    txa_last_due = 0;
     req_prev_valid = 0;
     inv_prev_valid = 0;
     for (int s = 0; s < CM_ATC_SLOTS; s++) begin

@@ -79,3 +79,8 @@ TESTS += atc_sweep_fault
 atc_sweep_fault.files := $(ATC_FILES)
 atc_sweep_fault.top := tb_atc
 atc_sweep_fault.args := +TEST=sweep_fault
+
+TESTS += atc_withdraw
+atc_withdraw.files := $(ATC_FILES)
+atc_withdraw.top := tb_atc
+atc_withdraw.args := +TEST=withdraw
