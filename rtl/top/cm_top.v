@@ -240,6 +240,14 @@ module cm_top (
   wire                           atc_txa_req_sop;
   wire                           atc_txa_req_eop;
   wire [          CM_BEAT_W-1:0] atc_txa_req_data;
+  wire                           txa_dma_done;
+  wire                           txa_dma_sent;
+  wire                           txa_msix_done;
+  wire                           txa_msix_sent;
+  wire                           txa_atc_req_done;
+  wire                           txa_atc_req_sent;
+  wire [          CM_FUNC_W-1:0] txa_atc_req_func;
+  wire [           CM_TAG_W-1:0] txa_atc_req_tag;
 
   cm_rst_sync u_rst_sync (
       .clk(clk),
@@ -573,7 +581,9 @@ module cm_top (
       .txa_dma_ready(txa_dma_ready),
       .dma_txa_sop(dma_txa_sop),
       .dma_txa_eop(dma_txa_eop),
-      .dma_txa_data(dma_txa_data)
+      .dma_txa_data(dma_txa_data),
+      .txa_dma_done(txa_dma_done),
+      .txa_dma_sent(txa_dma_sent)
   );
 
   cm_atc u_atc (
@@ -624,6 +634,10 @@ module cm_top (
       .atc_txa_inv_sop(atc_txa_inv_sop),
       .atc_txa_inv_eop(atc_txa_inv_eop),
       .atc_txa_inv_data(atc_txa_inv_data),
+      .txa_atc_req_done(txa_atc_req_done),
+      .txa_atc_req_sent(txa_atc_req_sent),
+      .txa_atc_req_func(txa_atc_req_func),
+      .txa_atc_req_tag(txa_atc_req_tag),
       .atc_ctl_err_valid(atc_ctl_err_valid),
       .atc_ctl_err_func(atc_ctl_err_func),
       .atc_ctl_err_hdr(atc_ctl_err_hdr)
@@ -654,7 +668,9 @@ module cm_top (
       .txa_msix_ready(txa_msix_ready),
       .msix_txa_sop(msix_txa_sop),
       .msix_txa_eop(msix_txa_eop),
-      .msix_txa_data(msix_txa_data)
+      .msix_txa_data(msix_txa_data),
+      .txa_msix_done(txa_msix_done),
+      .txa_msix_sent(txa_msix_sent)
   );
 
   cm_txa u_txa (
@@ -712,8 +728,19 @@ module cm_top (
       .atc_txa_req_sop(atc_txa_req_sop),
       .atc_txa_req_eop(atc_txa_req_eop),
       .atc_txa_req_data(atc_txa_req_data),
+      .bus_master_en(bus_master_en),
+      .ats_en(ats_en_q),
+      .ctl_flr_busy(ctl_flr_busy),
       .ctl_rid(ctl_rid),
-      .txa_ctl_pending(txa_ctl_pending)
+      .txa_ctl_pending(txa_ctl_pending),
+      .txa_dma_done(txa_dma_done),
+      .txa_dma_sent(txa_dma_sent),
+      .txa_msix_done(txa_msix_done),
+      .txa_msix_sent(txa_msix_sent),
+      .txa_atc_req_done(txa_atc_req_done),
+      .txa_atc_req_sent(txa_atc_req_sent),
+      .txa_atc_req_func(txa_atc_req_func),
+      .txa_atc_req_tag(txa_atc_req_tag)
   );
 
 endmodule
