@@ -851,8 +851,32 @@ endtask
 // engine's port behind held posted credits. The write is dropped, so no
 // translated write of the VF may follow the ones already taken. A few falls
 // come with no such write offered.
+//
+// A ring has at most one TLP on the TX arbiter that has not started, so the
+// posted port is filled by the invalidate completions of another VF, which
+// has ATS on and no ring. The credits are held just after an entry of the
+// ring arrives, and the flood of completions fills the port before the next
+// entry is staged.
+task automatic flood_until_offered(int f, int g, string what, output int found);
+  longint start = vif.cycle;
+  longint entries = host.ring[f].entries;
+  int steady = 0;
+  while (host.ring[f].entries == entries && vif.cycle < start + 20000) @(posedge clk);
+  repeat (20) @(posedge clk);
+  posted_held = 1;
+  for (int n = 0; n < 14; n++) void'(agent.invalidate(g, xlat_page_t'(64'h7_0000 + n), 0, 0, 0));
+  wait_posted_blocked(what);
+  start = vif.cycle;
+  while (steady < 16 && vif.cycle < start + 8000) begin
+    @(posedge clk);
+    steady = dma_offers(f) ? steady + 1 : 0;
+  end
+  found = steady >= 16 ? f : -1;
+endtask
+
 task automatic test_ats_withdraw();
   int f = 3;
+  int g = 5;
   int attempts = 0;
   int trials = 0;
   int offered = 0;
@@ -869,6 +893,7 @@ task automatic test_ats_withdraw();
   join_none
   wait_healthy(20000);
   ats_ring(f, 8, 1);
+  vif.ats_en[g] = 1'b1;
   fork
     ring[f].run(vif.cycle + 10000000);
   join_none
@@ -880,10 +905,12 @@ task automatic test_ats_withdraw();
     int found;
     bit hit;
     attempts++;
-    hold_until(f, OFFER_TRANSLATED, "ats_withdraw", found);
+    if (attempts % 4 == 1) hold_until(f, OFFER_TRANSLATED, "ats_withdraw", found);
+    else flood_until_offered(f, g, "ats_withdraw", found);
     hit = found == f;
     if (!hit && trials - offered >= 2) begin
       release_posted();
+      wait_invals(g, 20000, "ats_withdraw");
       continue;
     end
     trials++;
@@ -894,6 +921,7 @@ task automatic test_ats_withdraw();
     vif.ats_en[f] = 1'b0;
     repeat (50) @(posedge clk);
     release_posted();
+    wait_invals(g, 20000, what);
     wait_entries(f, host.ring[f].entries + 4, 60000, what);
     late += late_tlps(f, mark, 1, what);
 

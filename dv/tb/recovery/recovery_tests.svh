@@ -789,6 +789,15 @@ task automatic count_posted(int f, longint start, longint stop, output int entri
   end
 endtask
 
+// A write-back of the VF that the TX arbiter took and has not started
+function automatic bit wb_on_arbiter(int f);
+  for (int i = 0; i < 4; i++)
+    if (u_cm_top.u_dma.u_out.arb_used_q[i] && u_cm_top.u_dma.u_out.arb_wb_q[i] &&
+        u_cm_top.u_dma.u_out.arb_ring_q[i] == 5'(f - 1))
+      return 1;
+  return 0;
+endfunction
+
 task automatic test_flr_wb();
   int f = 4;
   int k = 8;
@@ -826,6 +835,7 @@ task automatic test_flr_wb();
     longint counts_back_at = -1;
     cm_req counts[2];
     bit wb_point = round % 2;
+    bit wb_waiting;
     string what = $sformatf(
         "flr_wb round %0d (%s offered, hold %0d)",
         round,
@@ -843,11 +853,19 @@ task automatic test_flr_wb();
     held_at = vif.cycle;
 
     // Draining the pool by window reads leaves the ring with no ready entry,
-    // so its write-back is enqueued behind the entries already taken
+    // so its write-back is enqueued once its entry on the TX arbiter has
+    // started. Posted headers are granted one at a time until that entry
+    // has gone, and the write-back then waits.
     if (wb_point) begin
+      int sent = host.ring[f].entries;
       set_sources(SRC_ALL, 0);
       repeat (200) @(posedge clk);
       drain_by_reads(f);
+      repeat (100) @(posedge clk);
+      for (int n = 0; n < 12 && host.ring[f].entries == sent; n++) begin
+        ctrl.limit[CRED_PH] = (ctrl.limit[CRED_PH] + 1) % 256;
+        repeat (200) @(posedge clk);
+      end
       repeat (100) @(posedge clk);
     end else repeat (400 + 100 * round) @(posedge clk);
     for (int g = 1; g <= 8; g++) earlier[g] = host.ring[g].entries;
@@ -870,6 +888,7 @@ task automatic test_flr_wb();
 
     // FLR WITH THE CREDITS HELD
     ring[f].running = 0;
+    wb_waiting = wb_on_arbiter(f);
     fork
       flr(f, latency);
       begin
@@ -901,7 +920,7 @@ task automatic test_flr_wb();
           taken_wbs
           ));
     count_posted(f, counted_from, flr_start_at[f], before_entries, before_wbs);
-    queued_wbs += counts[1].first_dw > before_wbs;
+    queued_wbs += wb_waiting;
     counted_from = flr_done_at[f];
     set_sources(SRC_ALL, 100);
     repeat (host.grace) @(posedge clk);
@@ -919,7 +938,7 @@ task automatic test_flr_wb();
         what, counts[0].first_dw, counts[1].first_dw, before_entries, before_wbs, taken_entries,
         taken_wbs, counts_back_at - flr_done_at[f]);
   end
-  check(queued_wbs > 0, "flr_wb: no round started the FLR with a write-back queued");
+  check(queued_wbs > 0, "flr_wb: no round started the FLR with a write-back on the TX arbiter");
   start_ring(f, k, 3);
   wait_entries(f, 8, 60000, "flr_wb after the last FLR");
   stop_all();
@@ -1793,11 +1812,14 @@ endtask
 // FLR has nothing to wait for, however late the credits come. The engine
 // takes no second entry behind a stalled write, so the reset VF's entry is
 // always one deep, and the rounds vary the time from its grant to flr_req
-// and from flr_req to the credits' return.
+// and from flr_req to the credits' return. A ring has at most one TLP on
+// the TX arbiter that has not started, so a third VF's entry fills 5 of the
+// posted port's 9 beats first.
 localparam int QUEUED_K = 6;
 
 int queued_f = 5;
 int queued_head = 2;  // its write waits at the head
+int queued_fill = 3;  // its entry waits whole on the TX arbiter
 int queued_reader = 7;
 
 // ENGINE QUEUE
@@ -1899,6 +1921,7 @@ task automatic queued_drop_round(int offset, int release_after, string what,
                                  output longint latency, output int depth);
   int a = queued_f;
   int b = queued_head;
+  int c = queued_fill;
   int slots = 1 << QUEUED_K;
   longint arrival;
   bit pending;
@@ -1906,13 +1929,17 @@ task automatic queued_drop_round(int offset, int release_after, string what,
   // RINGS FULL, POOLS STOCKED
   refill_ring(a, CM_DMA_GRANT_WORDS, what);
   refill_ring(b, 8 * CM_DMA_GRANT_WORDS, what);
+  refill_ring(c, 8 * CM_DMA_GRANT_WORDS, what);
 
   // HEAD BLOCKED
-  // Eight free slots are more than four posted headers and the TX arbiter's
-  // nine posted beats take
+  // Eight free slots are more than four posted headers take, so an entry of
+  // the filling VF then waits whole on the TX arbiter, and the head VF's
+  // entry finds room for 4 of its 5 beats
   hold_posted(vif.cycle + 200000);
-  doorbell_now(b, ring[b].returned + 8, arrival);
+  doorbell_now(c, ring[c].returned + 8, arrival);
   wait_posted_spent(20000, what);
+  wait_taken(c, 20000, what);
+  doorbell_now(b, ring[b].returned + 8, arrival);
   wait_head_stalled(b, 20000, what);
   doorbell_now(a, ring[a].returned + 1, arrival);
   wait_engine(a, 1, 4000, what);
@@ -1937,8 +1964,9 @@ task automatic queued_drop_round(int offset, int release_after, string what,
   no_posted_since(a, a, flr_start_at[a], what);
   expect_reset_state(a, what);
 
-  // THE OTHER RING DRAINS
+  // THE OTHER RINGS DRAIN
   wait_entries(b, ring[b].returned + slots - 1, 40000, what);
+  wait_entries(c, ring[c].returned + slots - 1, 40000, what);
   $display("%s: VF %0d entry %0d deep behind VF %0d, flr_done after %0d", what, a, depth, b,
            latency);
 endtask
@@ -2156,6 +2184,17 @@ task automatic wait_taken(int f, int timeout, string what);
   check(held >= 300, $sformatf("%s: no TLP of VF %0d waiting in the TX arbiter", what, f));
 endtask
 
+// Memory writes of the function from a cycle on. Invalidate completions are
+// messages without data, which the host model logs as well.
+task automatic no_writes_since(int f, longint cycle, string what);
+  int late = 0;
+  foreach (host.log[i])
+  if (host.log[i].func == f && host.log[i].cycle >= cycle && host.log[i].payload.size() > 0)
+    late++;
+  check(late == 0, $sformatf(
+        "%s: %0d memory writes of VF %0d at or after cycle %0d", what, late, f, cycle));
+endtask
+
 // A translation request of the function waiting on the TX arbiter's
 // request port
 function automatic bit request_waiting(int f);
@@ -2304,7 +2343,7 @@ task automatic test_taken_held();
   release_posted();
   wait_invals(fe, 4000, what);
   repeat (2000) @(posedge clk);
-  no_posted_since(fe, fe, at, what);
+  no_writes_since(fe, at, what);
   vif.bus_master_en[fe] = 1'b1;
   ring[fe].running = 1;
   fork
