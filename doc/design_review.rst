@@ -386,3 +386,41 @@ translation cache were joined to the block.
        counts and the sent-record counts of the error queue count one cycle
        after their event.
      - ``make synth``, ``make synth-unit`` for every unit, ``make pnr``
+
+After the release
+=================
+
+Faults found in the released block, with the tests that showed them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 30 15
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - With posted credits held, a ring write, write-back or MSI-X message
+       that the TX arbiter had taken was sent after bus mastering of its
+       function fell or while the function was in FLR, and a translation
+       request after ATS enable fell. The FLR waited for the credits (4,510
+       cycles in rec_msix_early_late), and the completion of a translation
+       request sent after bus mastering fell was installed.
+     - serious
+     - The arbiter withdraws such a memory request until it starts on TX
+       and reports every taken TLP to its producer as started or withdrawn.
+       The ring engine drops a withdrawn write or write-back as it drops its
+       own, MSI-X keeps the vector pending and the cache frees the slot.
+     - rec_taken_held, rec_msix_early_late, txa_kill, atc_withdraw, and the
+       arbiter checker's start assertion
+   * - A2
+     - A W-clear, UR or CA completion handed over in the cycle of a sweep's
+       clear counted as a fault, because its request was marked stale only
+       from the next cycle. With one fault already counted, the ring shut
+       down where a cycle later the completion would have been discarded.
+     - minor
+     - A clear in the completion's own cycle counts as already marked, so
+       the completion is discarded as stale.
+     - atc_sweep_fault, ats_sweep_fault

@@ -940,16 +940,21 @@ writing the consumer index. Entry i is at RING_BASE + 64i.
   the entry counts in RING_DISCARDS, and the ring takes a fresh grant.
 - The ring is full when the producer is one entry behind the consumer,
   modulo 2^k. It resumes after a doorbell frees an entry.
-- The producer advances when the TX arbiter takes an entry's write. RING_PROD
-  is the index of the next entry to write.
+- The producer advances when an entry's write starts on TX (see "TX arbiter
+  ports"). RING_PROD is the index of the next entry to write. A ring has at
+  most one entry or write-back on the TX arbiter that has not started,
+  because its next entry waits until the last one has started or been
+  dropped.
 - A write-back of 8 bytes goes to RING_WB, untranslated: DW0 the producer
   index and DW1 RING_STATUS. It is enqueued once entries have been written
   since the last write-back and the ring has no further ready entry, or
-  after every 8 entries, and after a shutdown.
+  after every 8 entries, and after a shutdown. It waits until the ring's
+  entry on the TX arbiter, if any, has started or been dropped, so it never
+  reports an entry that is not sent.
 - When RING_THRESH is not zero and the entries reported by write-backs
-  since the last vector 0 request reach it, vector 0 is requested once the
-  TX arbiter has taken that write-back, and the count restarts at 0. A
-  shutdown requests vector 1 once its write-back has been taken.
+  since the last vector 0 request reach it, vector 0 is requested once that
+  write-back has started on TX, and the count restarts at 0. A shutdown
+  requests vector 1 once its write-back has started.
 - Data, write-back and message of a ring leave in that order.
 
 Enabling a ring (RING_CTRL bit 0 from 0 to 1) clears RING_PROD, RING_CONS,
@@ -985,15 +990,20 @@ while the ring is not running.
 
 Bus mastering off stops every ring of the function and drops its unsent
 writes, but leaves the rings enabled. They resume when bus mastering
-returns. MSI-X messages and write-backs are not sent while it is off. A
-write-back dropped for bus mastering off is enqueued again, with its
-messages, once bus mastering returns. One dropped by a disable or FLR is
-not, and the FLR does not wait for it to leave the engine.
-Bus mastering off by itself changes neither RING_STATUS bit 0 nor the
-cause. With ATS enabled bit 4 reads 1 while it is off, because the ring forgets the translation of
-its current page and probes again once bus mastering returns.
+returns. A write or write-back that the TX arbiter has taken but not started
+is withdrawn by the arbiter and dropped like one still in the engine: the
+entry counts in RING_DISCARDS and is written again with fresh words once bus
+mastering returns, and the write-back is enqueued again. MSI-X messages and
+write-backs are not sent while it is off. A write-back dropped for bus
+mastering off is enqueued again, with its messages, once bus mastering
+returns. One dropped by a disable or FLR is not, and the FLR does not wait
+for it to leave the engine. Bus mastering off by itself changes neither
+RING_STATUS bit 0 nor the cause. With ATS enabled bit 4 reads 1 while it is
+off, because the ring forgets the translation of its current page and probes
+again once bus mastering returns.
 
-An FLR drops the function's ring writes as a disable does, but it does not
+An FLR drops the function's ring writes as a disable does, and the TX
+arbiter withdraws those it has taken but not started. The FLR does not
 wait for a dropped write that is queued in the engine behind another
 function's TLP. That write leaves the engine later without being sent, and
 until then the ring takes no new entry, even when it is enabled again. A
@@ -1011,11 +1021,15 @@ untranslated, to the table's address with the table's data, with a 4-DW
 header above 4 GiB. A message whose first beat the TX arbiter has not taken
 is withdrawn in the cycle after its vector may no longer be sent (MSI-X
 disabled, a mask set, bus mastering off or FLR). Its pending bit stays set,
-so the message is sent once the vector is allowed again. Pending vectors of
-different functions are sent round robin. FN_MSGS counts the function's
-messages. An event while the vector is pending is merged with it. FLR
-returns the function's table, PBA and FN_MSGS to reset values, so its
-pending events are lost.
+so the message is sent once the vector is allowed again. A message that the
+TX arbiter has taken but not started is withdrawn by the arbiter when bus
+mastering falls or the function enters FLR, and its pending bit is set again
+in the cycle the engine sees the fall, exactly as for a message withdrawn
+before the arbiter took it. Pending vectors of different functions are sent
+round robin. FN_MSGS counts the function's messages that started on TX. An
+event while the vector is pending is merged with it. FLR returns the
+function's table, PBA and FN_MSGS to reset values, so its pending events are
+lost.
 
 Translation cache
 =================
@@ -1027,7 +1041,12 @@ translation (a 4-DW MemRd with AT = translation request, Length 2, every
 byte enable set) with the function's requester ID. Up to 8 requests are
 outstanding, requests for one page are merged, and their tags are {generation
 in bits 7:3, slot in bits 2:0}. Requests are sent only while the function's
-bus mastering is on.
+bus mastering is on. ATC_REQS counts requests that started on TX. A request
+that the TX arbiter withdraws (bus mastering off, FLR or ATS enable low
+while it waited) frees its slot at once and takes no timeout, and the
+function gets a clear pulse, so its ring asks again. A completion with the
+tag of a withdrawn request matches no request, so it is reported as
+unexpected and nothing is installed.
 
 When a ring's producer enters the second half of a page, the next page in
 ring order is requested, wrapping to the base page after the last. The
@@ -1081,7 +1100,10 @@ The protocol models check these rules (see the protocol model notes).
 - A ring write takes its sequence number at the final lookup, after its
   entry is staged. The ring engine reports the oldest number in flight, and
   a number retires when the TX arbiter takes its write or the write is
-  dropped (FLR, ring shutdown, bus mastering off, ATS enable falling).
+  dropped (FLR, ring shutdown, bus mastering off, ATS enable falling). A
+  write that the arbiter withdraws after taking it has already retired its
+  number and never reaches the link, so an invalidation waiting for it
+  completes.
 - An invalidation clears every matching entry and marks overlapping
   outstanding requests stale in one cycle. A translation completion handed
   over in that cycle installs nothing if it matches the invalidation (see
@@ -1196,19 +1218,23 @@ Where requests meet
        write not yet taken by the TX arbiter
      - a write whose first beat is not taken, offered or not, is dropped and
        its number retires in order; a write whose first beat is taken is
-       sent whole
+       handed over whole, and is then sent unless the next row applies
+   * - bus mastering off or FLR and a write, write-back or message of the
+       function taken by the TX arbiter
+     - withdrawn unless it has started on TX; a write or write-back is then
+       dropped as in the engine, and a message stays pending
    * - an invalidation and a final lookup of the same page
      - a lookup in its first stage in the clear cycle misses and its entry is
        discarded; a numbered write is covered by the drain
-   * - an invalidation and a translation completion for the same page in one
+   * - a clear of a request's page and its translation completion in one
        cycle
-     - nothing is installed and the completion is neither counted in
-       ATC_UNEXP nor reported. Its request ends as answered, so a success
-       clears the fault count and a fault counts, with its retry dropped.
-       The page is requested again when the ring probes after the clear.
-       RX hands over one TLP at a time, so only the clear of a sweep meets a
-       completion in its cycle, and a completion ahead of an invalidate
-       request on RX is installed and then cleared
+     - the completion is discarded as stale, as one handed over a cycle
+       later is: nothing is installed, it is counted in ATC_UNEXP and not
+       reported, and neither a success nor a fault counts. The page is
+       requested again when the ring probes after the clear. RX hands over
+       one TLP at a time, so only the clear of a sweep, an ATS enable fall or
+       an FLR meets a completion in its cycle, and a completion ahead of an
+       invalidate request on RX is installed and then cleared
    * - a translation completion in the cycle its request times out
      - the completion answers the request and the timeout does not fire. A
        timeout is taken only in a cycle without a completion, and RX is held
@@ -1218,8 +1244,9 @@ Where requests meet
        cycle after ``ats_en[f]`` is first low at the port (the first cycle
        after it for bus mastering off). The arbiter's port holds more
        requests than can be outstanding, so an offered request is taken at
-       once and sent. After an ATS enable fall its completion finds the
-       request stale
+       once. The arbiter withdraws it unless it started before the fall
+       reached the arbiter, and a request sent before that finds its
+       completion stale after an ATS enable fall
    * - an SRC_EVENT write of 1 and a state change of that source in one
        cycle
      - the bit stays set
@@ -1249,8 +1276,11 @@ Resets
      - Requests to f are answered with UR; f's held reads complete with the
        reset flag; its ring stops and its unsent ring writes and write-backs
        are dropped; its translations are cleared; its pool is zeroized; its
-       MSI-X state and registers return to reset values; its TLPs already
-       queued leave; then ``flr_done[f]`` rises. A window-read completion
+       MSI-X state and registers return to reset values; its memory requests
+       (ring writes, write-backs, messages and translation requests) that
+       the TX arbiter has taken but not started on TX are withdrawn, and its
+       other TLPs already queued, which are completions, leave; then
+       ``flr_done[f]`` rises. A window-read completion
        whose words were taken before the FLR started is one of those queued
        TLPs and leaves with its words. The registers of f keep their reset
        values until ``flr_req[f]`` falls, so events of f in that time are
@@ -1560,8 +1590,8 @@ request is answered exactly two cycles later, in order.
      - one-cycle pulse: a translation of function f was installed
    * - ``atc_dma_clear``
      - 33
-     - one-cycle pulse: entries of f were cleared or its requests marked
-       stale
+     - one-cycle pulse: entries of f were cleared, its requests marked
+       stale or one of them withdrawn by the TX arbiter
    * - ``atc_dma_stop_valid``, ``atc_dma_stop_func``
      - 1, 6
      - second fault in a row: shut f's ring down
@@ -1607,8 +1637,9 @@ with no ring work left in the engine (nothing staged, numbered or waiting to
 be sent, apart from dropped ring writes that wait behind another function's
 TLP) while ``ctl_flr_busy`` is set, and ``msix_flr_done[32:0]`` marks
 functions in FLR with no message on the port to the TX arbiter. A write or
-message whose first beat the arbiter has taken is finished before either
-rises. Function control waits for both.
+message whose first beat the arbiter has taken is finished on its port
+before either rises, and the arbiter then withdraws it unless it has
+started. Function control waits for both.
 The pool manager reports double-error words of ring grants as it does for
 held reads.
 
@@ -1652,12 +1683,9 @@ The three posted ports are merged into one posted queue a whole TLP at a
 time, round robin, and enqueue order is the order of that merge. The merge
 passes beats straight through, so a producer's TLP counts for register-read
 ordering from its first beat and is taken when its last beat is accepted.
-``txa_ctl_pending[32:0]`` marks functions with a TLP accepted but not yet
-sent.
 
-A TLP whose first beat has been accepted is always sent whole. Before that,
-the ring engine and MSI-X may withdraw an offered first beat, and they do
-so in the cycle after the TLP may no longer go:
+Before the arbiter accepts a first beat, the ring engine and MSI-X may
+withdraw it, and they do so in the cycle after the TLP may no longer go:
 
 .. list-table::
    :header-rows: 1
@@ -1689,10 +1717,63 @@ register and MSI-X sees them directly, so a first beat accepted in cycle n
 needs bus mastering on and no FLR of its function in cycle n-2 for the ring
 engine and in cycle n-1 for MSI-X.
 
+A TLP whose first beat has been accepted is always taken whole. It starts
+when its first beat enters the arbiter's output buffer, and a started TLP
+is sent whole. Until then the arbiter itself withdraws the memory requests
+of a function that may no longer issue them: ring writes, write-backs,
+messages and translation requests. Completions and invalidate completions
+are never withdrawn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``bus_master_en``, ``ctl_flr_busy``
+     - 33, 33
+     - from the top and from function control, registered in the arbiter
+   * - ``ats_en``
+     - 33
+     - registered once at the top, as for the ring engine and the cache
+   * - ``txa_dma_done``, ``txa_dma_sent``
+     - 1, 1
+     - the oldest TLP of the ring engine that the arbiter has taken started
+       on TX (sent) or was withdrawn
+   * - ``txa_msix_done``, ``txa_msix_sent``
+     - 1, 1
+     - the same for MSI-X messages
+   * - ``txa_atc_req_done``, ``txa_atc_req_sent``, ``txa_atc_req_func``,
+       ``txa_atc_req_tag``
+     - 1, 1, 6, 10
+     - the same for translation requests, with the request's function and
+       tag
+
+A memory request of function f whose first beat is accepted in cycle a is
+withdrawn if, in any cycle from a to the cycle in which it would start,
+``bus_master_en[f]`` was low or ``ctl_flr_busy[f]`` high in the cycle
+before, or, for a translation request, ``ats_en[f]`` is low at the arbiter.
+A memory request therefore starts in cycle n only if its function had bus
+mastering on and no FLR in cycle n-1. A withdrawn TLP is granted like any
+other but takes no credits, or gives back those counted at its grant, and
+its beats leave the port buffer without reaching TX. It counts for
+register-read ordering as if it had been sent. The done pulse follows the
+start or the first dropped beat by one cycle, in the producer's order, and
+pulses for the ring engine and for MSI-X are at least two cycles apart.
+The ring engine and MSI-X keep a record of each TLP the arbiter has taken
+and apply the same rule from their own registers, so they drop the TLP at
+once. The cache frees the slot of a withdrawn request when its report
+arrives.
+
 Each port takes beats into an input register and an 8-beat buffer. While
 the arbiter grants nothing from a port, at most 9 beats of that port's TLPs
 have been accepted, and the three posted producers share the posted port's
-9 beats.
+9 beats, so at most 4 TLPs of the ring engine or of MSI-X wait on the
+arbiter.
+
+``txa_ctl_pending[32:0]`` marks functions with a TLP accepted but not yet
+sent, leaving out the memory requests of a function with bus mastering off
+or in FLR that have not started, because the arbiter withdraws them.
 
 Function control
 ----------------

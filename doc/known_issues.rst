@@ -57,15 +57,17 @@ Targets not met or not measured
   8 completion header and 32 data credits and returns each within 64
   cycles. With 3 header credits returned up to 118 cycles late, a read
   completed 2,788 cycles after arrival (``make test-top_credit_starved``).
-- The 4,000-cycle FLR bound likewise assumes that posted credits return.
-  A function with a TLP already taken by the TX arbiter must wait for it
-  (about 4,510 cycles in ``rec_msix_early_late``, where credits come back
-  after 4,500). The FLR of a function with nothing in the TX arbiter does
-  not wait for credits, even when a dropped ring write of the function is
-  queued in the ring engine behind another function's TLP. In
-  ``rec_flr_queued_drop_late`` the credits return 6,000 or 9,000 cycles
-  after ``flr_req`` and the FLRs end within 534. Until that write leaves
-  the engine, the ring takes no new entry.
+- The 4,000-cycle FLR bound holds with posted and non-posted credits held
+  for the function's memory requests, which the TX arbiter withdraws
+  (``rec_taken_held`` ends its FLR in 518 cycles with credits held for
+  10,000, and ``rec_msix_early_late`` in at most 2,057). Completions and
+  invalidate completions of the function already taken by the arbiter are
+  still sent before ``flr_done``, so an FLR that meets one of them waits for
+  completion or posted credits. A register-read completion also waits for
+  the posted TLPs taken before its read, of any function. A dropped ring
+  write of the function queued in the ring engine behind another
+  function's TLP does not hold the FLR (``rec_flr_queued_drop_late``), but
+  until it leaves the engine the ring takes no new entry.
 - The FLR share tests judge each VF over 1,105,920 cycles from ``flr_req``,
   in which a weight-1 VF expects 30 blocks. The loss from ``flr_req`` to
   ``flr_done`` alone is printed but not judged, because most VFs get no
@@ -113,16 +115,10 @@ Weaknesses
   status only while ATS enable is high when the write-back arrives. A
   write-back taken before ATS enable falls can arrive after it, so
   ``ats_withdraw`` lets translations settle after each ring restart.
-- A TLP taken by the TX arbiter is sent even if bus mastering or ATS
-  enable of its function falls while it waits for credits. This holds for
-  translation requests as for ring writes, and the completion of a
-  translation request sent after bus mastering fell is installed. Only TLPs
-  not yet taken are withdrawn or held back.
-- A W-clear, UR or CA completion handed over in the cycle of a sweep's
-  clear still counts as a fault of its function, because the request is
-  marked stale only from the next cycle. With one fault already recorded,
-  the ring then shuts down (cause 4) where one cycle later the completion
-  would have been discarded.
+- A ring has at most one entry or write-back on the TX arbiter that has not
+  started, because the ring engine learns the fate of a taken TLP only when
+  it starts or is withdrawn. A ring whose entry waits for posted credits
+  therefore stages no further entry meanwhile.
 - Bit 19 of the entropy-read header (conditioner delivering) reads 0
   during a known-answer rerun's drain, while digests of the drained windows
   still reach the pools.

@@ -54,10 +54,17 @@ arbiter also have small benches that drive their ports directly.
        requester IDs, FLR sequences, error queue
    * - TX arbiter
      - txa_random, txa_tight, txa_expired, txa_stream, txa_reset,
-       txa_withdraw, pmux_random, pmux_busy, pmux_withdraw
+       txa_withdraw, txa_kill, pmux_random, pmux_busy, pmux_withdraw
      - headers decoded independently, credits, posted order, register
        completions behind posted, expired priority, withdrawn first beats
-       never sent and never leaving a producer waiting
+       never sent and never leaving a producer waiting; in txa_kill, bus
+       mastering, FLR and ATS enable of four functions dropped for 1 to 60
+       cycles at random, with each taken request reported as sent exactly
+       when the bench's model found its function never killed from its
+       first beat on, dropped ones absent from TX and their credits given
+       back. The arbiter's checker, bound in every bench with the arbiter,
+       asserts that no memory request starts on TX unless its function had
+       bus mastering on and no FLR in the cycle before
 
 Top level
 =========
@@ -242,8 +249,9 @@ sent during the FLR must get UR, and the first register access after
        the checks above, every write-back consistent with the entries that
        arrived before it, every entry and write-back counted by RING_ENTRIES
        and RING_WBS before ``flr_req`` arriving before ``flr_done``, at least
-       one round with a write-back queued at ``flr_req``, and the other
-       rings writing on
+       one round with a write-back waiting on the TX arbiter at ``flr_req``
+       (posted headers granted one at a time until the VF's entry ahead of
+       it has gone), and the other rings writing on
    * - rec_flr_share
      - 32 VFs saturating, four at each weight from 1 to 8, even VFs
        ring-fed and odd VFs reading, FLR of VF 6 after 60,000 cycles;
@@ -288,9 +296,9 @@ sent during the FLR must get UR, and the first register access after
    * - rec_flr_queued_drop
      - nine FLRs of a VF whose only entry waits in the ring engine behind
        another VF's write, stopped part way onto the TX port with the posted
-       credits spent, with nothing of the reset VF in the TX arbiter at
-       ``flr_req``: the checks above, no posted TLP of the reset VF from
-       ``flr_req`` on, and the other ring draining. ``flr_req`` comes 0,
+       credits spent behind a third VF's entry, with nothing of the reset VF
+       in the TX arbiter at ``flr_req``: the checks above, no posted TLP of
+       the reset VF from ``flr_req`` on, and the other rings draining. ``flr_req`` comes 0,
        100 or 400 cycles after the entry's grant, and the credits return
        300, 1,500 or 3,500 cycles after ``flr_req``
    * - rec_flr_queued_drop_late
@@ -302,8 +310,20 @@ sent during the FLR must get UR, and the first register access after
        cycles after ``flr_req``
    * - rec_msix_early_late
      - the same with the credits returned after 4,500 cycles and each ring
-       enabled again as soon as its ``flr_done`` falls: nothing queued
-       before the FLR reaches the host afterwards
+       enabled again as soon as its ``flr_done`` falls: every FLR within
+       4,000 cycles, no posted TLP of the reset VF between ``flr_req`` and
+       ``flr_done``, and nothing queued before the FLR reaches the host
+       afterwards
+   * - rec_taken_held
+     - posted and non-posted credits held for 10,000 cycles while a TLP
+       taken by the TX arbiter waits: an FLR with a ring entry held ends
+       within 4,000 cycles; bus mastering off with a vector 1 message and a
+       ring entry held, and with a translated entry held behind which an
+       invalidate waits; ATS enable falling with a translation request held.
+       None of the held TLPs reaches the host after the credits return, the
+       withdrawn message is pending and is sent once bus mastering returns,
+       the invalidate completes, and the rings write on with their counters
+       matching the host
    * - rec_reset_traffic
      - ``rst_n`` with held reads, ring writes, MSI-X messages and register
        reads in flight: no port active while it is low, reads outstanding
@@ -337,6 +357,10 @@ U included), W clear, UR, CA, no answer or a late answer, moves pages and
 sends their invalidate requests, some of them ahead of completions it has
 already sent. The expected results come from a transaction model of the
 specification in ``dv/models/cm_atc_model.sv`` and the bench.
+
+The bench stands in for the TX arbiter as well. It reports each request it
+takes within 4 cycles, as sent or, when bus mastering or ATS enable of its
+function fell or it entered FLR meanwhile, as dropped.
 
 Every test checks the following:
 
@@ -399,6 +423,16 @@ Every test checks the following:
    * - atc_dr10
      - 32 rings of 4 pages cycling for 60,000 cycles, with no final miss and
        at most one request per page crossing (DR10)
+   * - atc_sweep_fault
+     - a W-clear, a UR and a CA answer to a retry, each handed over in the
+       cycle of a sweep's clear of its function with one fault already
+       counted (the bench holds the last beat until the sweep starts and
+       checks the cycle): each is discarded as stale and no ring stops
+   * - atc_withdraw
+     - 24 requests dropped by the TX arbiter as bus mastering or ATS enable
+       falls, each then answered by the host with a good translation: every
+       answer is reported as unexpected, nothing is installed, and the ring
+       asks again
    * - atc_random_1 to _3
      - eight rings with random faults, timeouts, late and unexpected
        completions, moves, invalidates, ATS enable, bus mastering, FLR and
@@ -483,8 +517,10 @@ queued ahead of completions that are still waiting at the host.
        readers and register reads, random initial state
    * - ats_withdraw
      - ATS enable falls while a translated write waits behind held posted
-       credits: after the fall a translated write of that VF may appear only
-       within the 9 beats the posted port had already taken
+       credits, offered on the ring engine's port while invalidate
+       completions of another VF fill the posted port: after the fall a
+       translated write of that VF may appear only within the 9 beats the
+       posted port had already taken
    * - ats_credits_zero
      - posted data, non-posted header and non-posted data credits start
        finite at zero: no translation request and no ring entry appear,
@@ -495,6 +531,14 @@ queued ahead of completions that are still waiting at the host.
        bus mastering goes off: no message within the same 9-beat bound, the
        pending bit reads 1, and the message arrives once bus mastering
        returns
+   * - ats_sweep_fault
+     - a ring's retry answered with W clear, UR or CA while one fault is
+       counted, and a sweep of its function held back by posted credits.
+       Each round releases the answer a set time after the credits and
+       moves that time by the distance measured between its handover and
+       the sweep's clear. An answer handed over before the clear shuts the
+       ring down with its cause, one in the clear's cycle or later does
+       not, and at least one round lands in the clear's cycle
 
 Every ATS test also checks, beside the ring bench's checks:
 
@@ -859,12 +903,14 @@ words included.
      - full
      - 104 s
    * - ordering: a register completion starts on TX after every posted TLP
-       whose first beat was taken in an earlier cycle, and TLPs never
-       interleave on TX
+       whose first beat was taken in an earlier cycle has started or been
+       dropped, and TLPs never interleave on TX. Bus mastering, ATS enable
+       and FLR of every function are free, so the arbiter may drop any
+       request at any time
      - ``cm_txa``
      - abc bmc3
      - bounded, 15 cycles from reset
-     - 238 s
+     - 84 s
    * - held reads: a completion whose first beat is taken, on either lane,
        carries the ID and tag of a read taken from RX decode and not yet
        answered, so no read gets two completions and none leaves without
