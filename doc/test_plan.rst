@@ -288,11 +288,12 @@ sent during the FLR must get UR, and the first register access after
      - bus mastering off with write-backs queued behind other rings
    * - rec_wb_master_off
      - four rounds in which a write-back reporting one entry, against a
-       threshold of 40, waits on the TX port or behind another VF's entry
-       in the ring engine while bus mastering goes off, with the posted
-       credits returned before or after bus mastering returns: no vector 0
-       message until the host model's count reaches the threshold, then
-       exactly one, and the ring counters against the host
+       threshold of 40, waits in the ring engine behind two other VFs'
+       entries, the second stopped part way onto the TX port, while bus
+       mastering goes off, with the posted credits returned before or after
+       bus mastering returns: no vector 0 message until the host model's
+       count reaches the threshold, then exactly one, and the ring counters
+       against the host
    * - rec_flr_queued_drop
      - nine FLRs of a VF whose only entry waits in the ring engine behind
        another VF's write, stopped part way onto the TX port with the posted
@@ -910,7 +911,7 @@ words included.
      - ``cm_txa``
      - abc bmc3
      - bounded, 15 cycles from reset
-     - 84 s
+     - 59 s
    * - held reads: a completion whose first beat is taken, on either lane,
        carries the ID and tag of a read taken from RX decode and not yet
        answered, so no read gets two completions and none leaves without

@@ -863,7 +863,7 @@ task automatic test_flr_wb();
       drain_by_reads(f);
       repeat (100) @(posedge clk);
       for (int n = 0; n < 12 && host.ring[f].entries == sent; n++) begin
-        ctrl.limit[CRED_PH] = (ctrl.limit[CRED_PH] + 1) % 256;
+        return_one_held();
         repeat (200) @(posedge clk);
       end
       repeat (100) @(posedge clk);
@@ -1623,6 +1623,21 @@ task automatic grant_posted(int headers);
   ctrl.returns.push_back(c);
 endtask
 
+// One posted header, with the data credits of the same TLP, comes back
+// while the others stay held
+task automatic return_one_held();
+  int kinds[2] = '{CRED_PH, CRED_PD};
+  foreach (kinds[k]) begin
+    int found = -1;
+    foreach (ctrl.returns[i]) if (found < 0 && ctrl.returns[i].kind == kinds[k]) found = i;
+    check(found >= 0 || k > 0, "no posted header credit held to return");
+    if (found < 0) continue;
+    ctrl.limit[kinds[k]] = (ctrl.limit[kinds[k]] + ctrl.returns[found].amount) %
+        ctrl.modulus(kinds[k]);
+    ctrl.returns.delete(found);
+  end
+endtask
+
 // Several FLRs from one process, because requests driven by parallel
 // processes in one cycle overwrite each other in Verilator. Each VF's ring is
 // enabled again in the cycle its flr_done is seen to fall.
@@ -2006,76 +2021,94 @@ task automatic test_flr_queued_drop(bit late);
 endtask
 
 // REC_WB_MASTER_OFF
-// Two VFs' rings are full but for one slot, with bus mastering off and an
+// Three VFs' rings are full but for one slot, with bus mastering off and an
 // entry's words in each pool. The posted credits are held, and the status
-// write-backs of rings shut down at once spend the headers and take four of
-// the TX arbiter's nine posted beats. Bus mastering of the first VF
-// returns, and of the other VF as soon as the first VF's entry has filled
-// the TX arbiter or a little later. The first VF's write-back, due once its
-// entry is taken, then waits on the port or behind the other VF's entry in
-// the ring engine. Bus mastering of the first VF goes off, which drops the
-// write-back, and it is enqueued again once bus mastering returns. It
-// reports one entry against a far threshold, so only the host model's
+// write-backs of rings shut down at once spend the headers, two of them
+// left waiting in the TX arbiter. Bus mastering of the first VF returns, and
+// its entry fills the arbiter's posted port. Bus mastering of the other two
+// returns, so that their entries wait in the ring engine. Three posted
+// headers then let the two write-backs and the first VF's entry go. The
+// other two entries fill the port again, the second of them stopped part
+// way, and the first VF's write-back, due once its entry has started, waits
+// behind them in the engine. Bus mastering of the first VF goes off, which
+// drops the write-back, and it is enqueued again once bus mastering returns.
+// It reports one entry against a far threshold, so only the host model's
 // threshold count, reached later, may raise vector 0.
 localparam int MASTER_OFF_THRESH = 40;
 
-int master_off_pair[] = '{6, 2};
+int master_off_vfs[] = '{6, 2, 5};
 int master_off_shut[] = '{1, 3, 4, 7, 8, 9};
 
-task automatic master_off_round(int f, int g, int g_delay, bit release_first, string what);
+task automatic master_off_round(int f, int g, int h, bit release_first, string what);
   int slots = 1 << QUEUED_K;
+  int others[] = '{g, h};
   longint events;
   longint wbs;
+  longint entries;
   longint start;
   int taken;
   int offered_wbs;
 
-  // TWO RINGS FULL BUT FOR ONE SLOT
+  // THREE RINGS FULL BUT FOR ONE SLOT
   ring[f].setup(QUEUED_K, MASTER_OFF_THRESH);
   ring[f].program_msix();
   ring[f].enable();
-  ring[g].setup(QUEUED_K, 0);
-  ring[g].enable();
+  foreach (others[i]) begin
+    ring[others[i]].setup(QUEUED_K, 0);
+    ring[others[i]].enable();
+  end
   wait_entries(f, slots - 1, 200000, what);
-  wait_entries(g, slots - 1, 200000, what);
+  foreach (others[i]) wait_entries(others[i], slots - 1, 200000, what);
   repeat (500) @(posedge clk);
   top_up(f, CM_DMA_GRANT_WORDS, what);
-  top_up(g, CM_DMA_GRANT_WORDS, what);
+  foreach (others[i]) top_up(others[i], CM_DMA_GRANT_WORDS, what);
   vif.bus_master_en[f] = 1'b0;
-  vif.bus_master_en[g] = 1'b0;
+  foreach (others[i]) vif.bus_master_en[others[i]] = 1'b0;
   ring[f].doorbell(ring[f].returned + 1);
-  ring[g].doorbell(ring[g].returned + 1);
+  foreach (others[i]) ring[others[i]].doorbell(ring[others[i]].returned + 1);
   settle_writes();
   events = host.msix[f].events[CM_VEC_THRESH];
 
   // CREDITS SPENT, FOUR BEATS LEFT IN THE TX ARBITER
   hold_posted(vif.cycle + 200000);
   foreach (master_off_shut[i]) begin
-    int h = master_off_shut[i];
-    ring[h].setup(6, 0);
-    guest[h].reg_write(CM_RING_SIZE, 32'd5);
-    ring[h].enable();
+    int s = master_off_shut[i];
+    ring[s].setup(6, 0);
+    guest[s].reg_write(CM_RING_SIZE, 32'd5);
+    ring[s].enable();
   end
   repeat (300) @(posedge clk);
   check(!posted_can_start(), $sformatf("%s: posted credits left after the shutdowns", what));
 
-  // WRITE-BACK QUEUED
+  // THE FIRST VF'S ENTRY FILLS THE PORT, THE OTHERS WAIT IN THE ENGINE
   wbs = host.ring[f].stat_wbs;
+  entries = host.ring[f].entries;
   taken = port_entries[f];
   offered_wbs = port_wbs[f];
   vif.bus_master_en[f] = 1'b1;
   start = vif.cycle;
   while (port_entries[f] == taken && vif.cycle < start + 4000) @(posedge clk);
-  repeat (g_delay) @(posedge clk);
-  vif.bus_master_en[g] = 1'b1;
-  repeat (300) @(posedge clk);
-  check(port_entries[f] == taken + 1 && port_wbs[f] == offered_wbs && u_cm_top.dma_txa_valid &&
-            !u_cm_top.txa_dma_ready, $sformatf(
-        "%s: case not reached, %0d entries and %0d write-backs of VF %0d taken, port %s",
+  foreach (others[i]) vif.bus_master_en[others[i]] = 1'b1;
+  start = vif.cycle;
+  while ((engine_count(g) == 0 || engine_count(h) == 0) && vif.cycle < start + 4000)
+    @(posedge clk);
+  repeat (100) @(posedge clk);
+
+  // WRITE-BACK QUEUED BEHIND THE OTHER ENTRIES
+  for (int n = 0; n < 3; n++) begin
+    return_one_held();
+    repeat (100) @(posedge clk);
+  end
+  repeat (200) @(posedge clk);
+  check(host.ring[f].entries == entries + 1 && port_wbs[f] == offered_wbs &&
+            u_cm_top.u_dma.wb_queued[f-1] && u_cm_top.dma_txa_valid && !u_cm_top.txa_dma_ready,
+        $sformatf(
+        "%s: case not reached, %0d entries of VF %0d sent, %0d write-backs taken, %s queued, port %s",
         what,
-        port_entries[f] - taken,
-        port_wbs[f] - offered_wbs,
+        host.ring[f].entries - entries,
         f,
+        port_wbs[f] - offered_wbs,
+        u_cm_top.u_dma.wb_queued[f-1] ? "one" : "none",
         u_cm_top.dma_txa_valid && !u_cm_top.txa_dma_ready ? "waiting" : "not waiting"
         ));
 
@@ -2116,7 +2149,7 @@ task automatic master_off_round(int f, int g, int g_delay, bit release_first, st
   $display("%s: %0d write-backs after bus mastering returned, %0d vector 0 messages in all",
            what, host.ring[f].stat_wbs - wbs, host.msix[f].messages[CM_VEC_THRESH]);
   ring[f].disable_ring();
-  ring[g].disable_ring();
+  foreach (others[i]) ring[others[i]].disable_ring();
   foreach (master_off_shut[i]) ring[master_off_shut[i]].disable_ring();
   repeat (host.grace) @(posedge clk);
 endtask
@@ -2127,18 +2160,18 @@ task automatic test_wb_master_off();
   ctrl.credit_init[CRED_PD] = 64;
   $display("wb_master_off: posted credits 4 header 64 data instead");
   boot(16'h1300);
-  foreach (master_off_pair[i]) vif.msix_en[master_off_pair[i]] = 1'b1;
+  foreach (master_off_vfs[i]) vif.msix_en[master_off_vfs[i]] = 1'b1;
   wait_healthy(SRC_ALL, 20000);
   for (int round = 0; round < 4; round++) begin
-    int f = master_off_pair[round % 2];
-    int g = master_off_pair[1-round%2];
-    int g_delay = round == 1 || round == 2 ? 60 : 0;
+    int f = master_off_vfs[round%3];
+    int g = master_off_vfs[(round+1)%3];
+    int h = master_off_vfs[(round+2)%3];
     bit release_first = round >= 2;
-    master_off_round(f, g, g_delay, release_first, $sformatf(
-                     "wb_master_off VF %0d, VF %0d %0d cycles later, credits back %s bus mastering",
+    master_off_round(f, g, h, release_first, $sformatf(
+                     "wb_master_off VF %0d behind VFs %0d and %0d, credits back %s bus mastering",
                      f,
                      g,
-                     g_delay,
+                     h,
                      release_first ? "before" : "after"
                      ));
   end
@@ -2268,7 +2301,7 @@ task automatic test_taken_held();
   ring[fb].enable();
   wait_taken(fb, 20000, what);
   for (int n = 0; n < 8 && host.ring[fb].stat_wbs == 0; n++) begin
-    ctrl.limit[CRED_PH] = (ctrl.limit[CRED_PH] + 1) % 256;
+    return_one_held();
     repeat (200) @(posedge clk);
   end
   check(host.ring[fb].stat_wbs == 1, $sformatf("%s: VF %0d shutdown write-back not sent", what, fb));
@@ -2326,7 +2359,13 @@ task automatic test_taken_held();
   wait_entries(fd, host.ring[fd].entries + 8, 80000, what);
 
   // BUS MASTERING OFF WITH A TRANSLATED ENTRY HELD AND AN INVALIDATE BEHIND IT
+  // The other rings stop first, so that the entry held is this ring's
   what = "taken_held translated entry";
+  ring[fc].running = 0;
+  ring[fd].running = 0;
+  ring[fc].disable_ring();
+  ring[fd].disable_ring();
+  repeat (host.grace) @(posedge clk);
   vif.ats_en[fe] = 1'b1;
   start_ring(fe, 8, 1000);
   wait_entries(fe, 8, 80000, what);
