@@ -70,6 +70,10 @@ module tb_atc;
   logic         atc_txa_inv_sop;
   logic         atc_txa_inv_eop;
   logic [127:0] atc_txa_inv_data;
+  logic         txa_atc_req_done = 1'b0;
+  logic         txa_atc_req_sent = 1'b0;
+  logic [  5:0] txa_atc_req_func = '0;
+  logic [  9:0] txa_atc_req_tag = '0;
   logic         atc_ctl_err_valid;
   logic [  5:0] atc_ctl_err_func;
   logic [127:0] atc_ctl_err_hdr;
@@ -122,6 +126,10 @@ module tb_atc;
       .atc_txa_inv_sop(atc_txa_inv_sop),
       .atc_txa_inv_eop(atc_txa_inv_eop),
       .atc_txa_inv_data(atc_txa_inv_data),
+      .txa_atc_req_done(txa_atc_req_done),
+      .txa_atc_req_sent(txa_atc_req_sent),
+      .txa_atc_req_func(txa_atc_req_func),
+      .txa_atc_req_tag(txa_atc_req_tag),
       .atc_ctl_err_valid(atc_ctl_err_valid),
       .atc_ctl_err_func(atc_ctl_err_func),
       .atc_ctl_err_hdr(atc_ctl_err_hdr)
@@ -165,6 +173,16 @@ module tb_atc;
     int     cause;
     longint due;
   } expect_stop_t;
+
+  // A translation request on the TX arbiter, which sends it a few cycles
+  // after it takes it, or drops it if its function loses bus mastering or ATS
+  // enable or enters FLR meanwhile
+  typedef struct {
+    bit [127:0] data;
+    atc_req     req;
+    longint     due;
+    bit         lost;
+  } held_req_t;
 
   // TEST SETTINGS
   string test;
@@ -251,6 +269,11 @@ module tb_atc;
   int rx_stall;
   longint rx_index;
 
+  // completion kept for a sweep's start cycle
+  atc_tlp sweep_cpl;
+  int sweep_cpl_func = -1;
+  int sweep_landed;  // handed over in the cycle of a sweep's clear
+
   // host agent
   atc_host_map host;
   atc_tlp answers[$];
@@ -280,6 +303,9 @@ module tb_atc;
   longint clear_cause_until[CM_NFUNC];
   bit req_prev_valid;
   bit [127:0] req_prev_data;
+  held_req_t on_txa[$];
+  held_req_t txa_dropped[$];  // requests the arbiter dropped, for tests that answer them
+  longint txa_last_due;
   bit inv_prev_valid;
   bit [127:0] inv_prev_data;
 
@@ -331,6 +357,7 @@ module tb_atc;
   int n_slot_reuse;
   int n_late;
   int n_invals;
+  int n_req_drops;
 
   function automatic void fail(string what);
     errors++;
@@ -488,6 +515,9 @@ module tb_atc;
     forced_answer.delete();
     forced_latency.delete();
     held.delete();
+    on_txa.delete();
+    txa_dropped.delete();
+    txa_last_due = 0;
     req_prev_valid = 0;
     inv_prev_valid = 0;
     for (int s = 0; s < CM_ATC_SLOTS; s++) begin
@@ -518,6 +548,30 @@ module tb_atc;
     c_unexp_min = 0;
     c_unexp_max = 0;
   endfunction
+
+  // SWEEP-ALIGNED COMPLETION
+  // The cache hands a completion over one cycle after its last beat and
+  // clears a sweep's function one cycle after the sweep starts, so the last
+  // beat goes in the start cycle. A completion handed over with the clear
+  // finds its request stale, as one a cycle later does.
+  always @(negedge clk) begin
+    if (rst_n && rx_cur != null && rx_cur == sweep_cpl && !rx_busy &&
+        rx_beat == rx_cur.beats.size() - 1 && dut.u_inval.start_sweep) begin
+      rx_busy = 1;
+      rx_cur.req.state = REQ_STALE;
+      rxd_atc_valid <= 1'b1;
+      rxd_atc_sop <= rx_beat == 0;
+      rxd_atc_eop <= 1'b1;
+      rxd_atc_data <= rx_cur.beats[rx_beat];
+      rxd_atc_func <= 6'(rx_cur.func);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_slots.cpl_valid && dut.u_slots.cpl_func == 6'(sweep_cpl_func) &&
+        dut.u_inval.state_q == 3'd1 && !dut.u_inval.inv_valid)
+      sweep_landed++;
+  end
 
   `include "atc_monitors.svh"
   `include "atc_agent.svh"

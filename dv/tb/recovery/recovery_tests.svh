@@ -789,6 +789,15 @@ task automatic count_posted(int f, longint start, longint stop, output int entri
   end
 endtask
 
+// A write-back of the VF that the TX arbiter took and has not started
+function automatic bit wb_on_arbiter(int f);
+  for (int i = 0; i < 4; i++)
+    if (u_cm_top.u_dma.u_out.arb_used_q[i] && u_cm_top.u_dma.u_out.arb_wb_q[i] &&
+        u_cm_top.u_dma.u_out.arb_ring_q[i] == 5'(f - 1))
+      return 1;
+  return 0;
+endfunction
+
 task automatic test_flr_wb();
   int f = 4;
   int k = 8;
@@ -826,6 +835,7 @@ task automatic test_flr_wb();
     longint counts_back_at = -1;
     cm_req counts[2];
     bit wb_point = round % 2;
+    bit wb_waiting;
     string what = $sformatf(
         "flr_wb round %0d (%s offered, hold %0d)",
         round,
@@ -843,11 +853,19 @@ task automatic test_flr_wb();
     held_at = vif.cycle;
 
     // Draining the pool by window reads leaves the ring with no ready entry,
-    // so its write-back is enqueued behind the entries already taken
+    // so its write-back is enqueued once its entry on the TX arbiter has
+    // started. Posted headers are granted one at a time until that entry
+    // has gone, and the write-back then waits.
     if (wb_point) begin
+      int sent = host.ring[f].entries;
       set_sources(SRC_ALL, 0);
       repeat (200) @(posedge clk);
       drain_by_reads(f);
+      repeat (100) @(posedge clk);
+      for (int n = 0; n < 12 && host.ring[f].entries == sent; n++) begin
+        return_one_held();
+        repeat (200) @(posedge clk);
+      end
       repeat (100) @(posedge clk);
     end else repeat (400 + 100 * round) @(posedge clk);
     for (int g = 1; g <= 8; g++) earlier[g] = host.ring[g].entries;
@@ -870,6 +888,7 @@ task automatic test_flr_wb();
 
     // FLR WITH THE CREDITS HELD
     ring[f].running = 0;
+    wb_waiting = wb_on_arbiter(f);
     fork
       flr(f, latency);
       begin
@@ -901,7 +920,7 @@ task automatic test_flr_wb();
           taken_wbs
           ));
     count_posted(f, counted_from, flr_start_at[f], before_entries, before_wbs);
-    queued_wbs += counts[1].first_dw > before_wbs;
+    queued_wbs += wb_waiting;
     counted_from = flr_done_at[f];
     set_sources(SRC_ALL, 100);
     repeat (host.grace) @(posedge clk);
@@ -919,7 +938,7 @@ task automatic test_flr_wb();
         what, counts[0].first_dw, counts[1].first_dw, before_entries, before_wbs, taken_entries,
         taken_wbs, counts_back_at - flr_done_at[f]);
   end
-  check(queued_wbs > 0, "flr_wb: no round started the FLR with a write-back queued");
+  check(queued_wbs > 0, "flr_wb: no round started the FLR with a write-back on the TX arbiter");
   start_ring(f, k, 3);
   wait_entries(f, 8, 60000, "flr_wb after the last FLR");
   stop_all();
@@ -1593,15 +1612,30 @@ endtask
 // of a bad size. Their status write-backs and vector 1 messages queue, and
 // the VFs are reset together while they wait. Each ring is enabled again as
 // soon as its FLR ends, and the credits are granted some cycles after
-// flr_req. Nothing queued before the FLR may leave after flr_done. A VF that
-// sends nothing after flr_req had nothing queued, so its FLR must finish
-// within 4,000 cycles however late the credits come.
+// flr_req. Nothing queued before the FLR may leave, whether in the ring
+// engine or already taken by the TX arbiter, so every FLR finishes within
+// 4,000 cycles however late the credits come.
 task automatic grant_posted(int headers);
   cm_credit_return c = new();
   c.kind = CRED_PH;
   c.amount = headers;
   c.due = vif.cycle;
   ctrl.returns.push_back(c);
+endtask
+
+// One posted header, with the data credits of the same TLP, comes back
+// while the others stay held
+task automatic return_one_held();
+  int kinds[2] = '{CRED_PH, CRED_PD};
+  foreach (kinds[k]) begin
+    int found = -1;
+    foreach (ctrl.returns[i]) if (found < 0 && ctrl.returns[i].kind == kinds[k]) found = i;
+    check(found >= 0 || k > 0, "no posted header credit held to return");
+    if (found < 0) continue;
+    ctrl.limit[kinds[k]] = (ctrl.limit[kinds[k]] + ctrl.returns[found].amount) %
+        ctrl.modulus(kinds[k]);
+    ctrl.returns.delete(found);
+  end
 endtask
 
 // Several FLRs from one process, because requests driven by parallel
@@ -1720,8 +1754,16 @@ task automatic test_msix_early();
             host.log[n].cycle,
             host.log[n].payload[1]
             ));
-    check(posted_since(f, flr_at) > 0 || latency[f] <= 4000, $sformatf(
-          "msix_early: VF %0d sent nothing after flr_req, flr_done after %0d cycles", f, latency[f]
+    check(latency[f] <= 4000, $sformatf(
+          "msix_early: VF %0d flr_done after %0d cycles", f, latency[f]));
+    check(posted_since(f, flr_at) == posted_since(f, flr_done_at[f]), $sformatf(
+          "msix_early: VF %0d sent %0d posted TLPs between flr_req and flr_done",
+          f,
+          posted_since(
+              f, flr_at
+          ) - posted_since(
+              f, flr_done_at[f]
+          )
           ));
     $display(
         "msix_early: VF %0d flr_done after %0d cycles, %0d posted TLPs of it between flr_req and flr_done, %0d after flr_done",
@@ -1785,11 +1827,14 @@ endtask
 // FLR has nothing to wait for, however late the credits come. The engine
 // takes no second entry behind a stalled write, so the reset VF's entry is
 // always one deep, and the rounds vary the time from its grant to flr_req
-// and from flr_req to the credits' return.
+// and from flr_req to the credits' return. A ring has at most one TLP on
+// the TX arbiter that has not started, so a third VF's entry fills 5 of the
+// posted port's 9 beats first.
 localparam int QUEUED_K = 6;
 
 int queued_f = 5;
 int queued_head = 2;  // its write waits at the head
+int queued_fill = 3;  // its entry waits whole on the TX arbiter
 int queued_reader = 7;
 
 // ENGINE QUEUE
@@ -1891,6 +1936,7 @@ task automatic queued_drop_round(int offset, int release_after, string what,
                                  output longint latency, output int depth);
   int a = queued_f;
   int b = queued_head;
+  int c = queued_fill;
   int slots = 1 << QUEUED_K;
   longint arrival;
   bit pending;
@@ -1898,13 +1944,17 @@ task automatic queued_drop_round(int offset, int release_after, string what,
   // RINGS FULL, POOLS STOCKED
   refill_ring(a, CM_DMA_GRANT_WORDS, what);
   refill_ring(b, 8 * CM_DMA_GRANT_WORDS, what);
+  refill_ring(c, 8 * CM_DMA_GRANT_WORDS, what);
 
   // HEAD BLOCKED
-  // Eight free slots are more than four posted headers and the TX arbiter's
-  // nine posted beats take
+  // Eight free slots are more than four posted headers take, so an entry of
+  // the filling VF then waits whole on the TX arbiter, and the head VF's
+  // entry finds room for 4 of its 5 beats
   hold_posted(vif.cycle + 200000);
-  doorbell_now(b, ring[b].returned + 8, arrival);
+  doorbell_now(c, ring[c].returned + 8, arrival);
   wait_posted_spent(20000, what);
+  wait_taken(c, 20000, what);
+  doorbell_now(b, ring[b].returned + 8, arrival);
   wait_head_stalled(b, 20000, what);
   doorbell_now(a, ring[a].returned + 1, arrival);
   wait_engine(a, 1, 4000, what);
@@ -1929,8 +1979,9 @@ task automatic queued_drop_round(int offset, int release_after, string what,
   no_posted_since(a, a, flr_start_at[a], what);
   expect_reset_state(a, what);
 
-  // THE OTHER RING DRAINS
+  // THE OTHER RINGS DRAIN
   wait_entries(b, ring[b].returned + slots - 1, 40000, what);
+  wait_entries(c, ring[c].returned + slots - 1, 40000, what);
   $display("%s: VF %0d entry %0d deep behind VF %0d, flr_done after %0d", what, a, depth, b,
            latency);
 endtask
@@ -1970,76 +2021,94 @@ task automatic test_flr_queued_drop(bit late);
 endtask
 
 // REC_WB_MASTER_OFF
-// Two VFs' rings are full but for one slot, with bus mastering off and an
+// Three VFs' rings are full but for one slot, with bus mastering off and an
 // entry's words in each pool. The posted credits are held, and the status
-// write-backs of rings shut down at once spend the headers and take four of
-// the TX arbiter's nine posted beats. Bus mastering of the first VF
-// returns, and of the other VF as soon as the first VF's entry has filled
-// the TX arbiter or a little later. The first VF's write-back, due once its
-// entry is taken, then waits on the port or behind the other VF's entry in
-// the ring engine. Bus mastering of the first VF goes off, which drops the
-// write-back, and it is enqueued again once bus mastering returns. It
-// reports one entry against a far threshold, so only the host model's
+// write-backs of rings shut down at once spend the headers, two of them
+// left waiting in the TX arbiter. Bus mastering of the first VF returns, and
+// its entry fills the arbiter's posted port. Bus mastering of the other two
+// returns, so that their entries wait in the ring engine. Three posted
+// headers then let the two write-backs and the first VF's entry go. The
+// other two entries fill the port again, the second of them stopped part
+// way, and the first VF's write-back, due once its entry has started, waits
+// behind them in the engine. Bus mastering of the first VF goes off, which
+// drops the write-back, and it is enqueued again once bus mastering returns.
+// It reports one entry against a far threshold, so only the host model's
 // threshold count, reached later, may raise vector 0.
 localparam int MASTER_OFF_THRESH = 40;
 
-int master_off_pair[] = '{6, 2};
+int master_off_vfs[] = '{6, 2, 5};
 int master_off_shut[] = '{1, 3, 4, 7, 8, 9};
 
-task automatic master_off_round(int f, int g, int g_delay, bit release_first, string what);
+task automatic master_off_round(int f, int g, int h, bit release_first, string what);
   int slots = 1 << QUEUED_K;
+  int others[] = '{g, h};
   longint events;
   longint wbs;
+  longint entries;
   longint start;
   int taken;
   int offered_wbs;
 
-  // TWO RINGS FULL BUT FOR ONE SLOT
+  // THREE RINGS FULL BUT FOR ONE SLOT
   ring[f].setup(QUEUED_K, MASTER_OFF_THRESH);
   ring[f].program_msix();
   ring[f].enable();
-  ring[g].setup(QUEUED_K, 0);
-  ring[g].enable();
+  foreach (others[i]) begin
+    ring[others[i]].setup(QUEUED_K, 0);
+    ring[others[i]].enable();
+  end
   wait_entries(f, slots - 1, 200000, what);
-  wait_entries(g, slots - 1, 200000, what);
+  foreach (others[i]) wait_entries(others[i], slots - 1, 200000, what);
   repeat (500) @(posedge clk);
   top_up(f, CM_DMA_GRANT_WORDS, what);
-  top_up(g, CM_DMA_GRANT_WORDS, what);
+  foreach (others[i]) top_up(others[i], CM_DMA_GRANT_WORDS, what);
   vif.bus_master_en[f] = 1'b0;
-  vif.bus_master_en[g] = 1'b0;
+  foreach (others[i]) vif.bus_master_en[others[i]] = 1'b0;
   ring[f].doorbell(ring[f].returned + 1);
-  ring[g].doorbell(ring[g].returned + 1);
+  foreach (others[i]) ring[others[i]].doorbell(ring[others[i]].returned + 1);
   settle_writes();
   events = host.msix[f].events[CM_VEC_THRESH];
 
   // CREDITS SPENT, FOUR BEATS LEFT IN THE TX ARBITER
   hold_posted(vif.cycle + 200000);
   foreach (master_off_shut[i]) begin
-    int h = master_off_shut[i];
-    ring[h].setup(6, 0);
-    guest[h].reg_write(CM_RING_SIZE, 32'd5);
-    ring[h].enable();
+    int s = master_off_shut[i];
+    ring[s].setup(6, 0);
+    guest[s].reg_write(CM_RING_SIZE, 32'd5);
+    ring[s].enable();
   end
   repeat (300) @(posedge clk);
   check(!posted_can_start(), $sformatf("%s: posted credits left after the shutdowns", what));
 
-  // WRITE-BACK QUEUED
+  // THE FIRST VF'S ENTRY FILLS THE PORT, THE OTHERS WAIT IN THE ENGINE
   wbs = host.ring[f].stat_wbs;
+  entries = host.ring[f].entries;
   taken = port_entries[f];
   offered_wbs = port_wbs[f];
   vif.bus_master_en[f] = 1'b1;
   start = vif.cycle;
   while (port_entries[f] == taken && vif.cycle < start + 4000) @(posedge clk);
-  repeat (g_delay) @(posedge clk);
-  vif.bus_master_en[g] = 1'b1;
-  repeat (300) @(posedge clk);
-  check(port_entries[f] == taken + 1 && port_wbs[f] == offered_wbs && u_cm_top.dma_txa_valid &&
-            !u_cm_top.txa_dma_ready, $sformatf(
-        "%s: case not reached, %0d entries and %0d write-backs of VF %0d taken, port %s",
+  foreach (others[i]) vif.bus_master_en[others[i]] = 1'b1;
+  start = vif.cycle;
+  while ((engine_count(g) == 0 || engine_count(h) == 0) && vif.cycle < start + 4000)
+    @(posedge clk);
+  repeat (100) @(posedge clk);
+
+  // WRITE-BACK QUEUED BEHIND THE OTHER ENTRIES
+  for (int n = 0; n < 3; n++) begin
+    return_one_held();
+    repeat (100) @(posedge clk);
+  end
+  repeat (200) @(posedge clk);
+  check(host.ring[f].entries == entries + 1 && port_wbs[f] == offered_wbs &&
+            u_cm_top.u_dma.wb_queued[f-1] && u_cm_top.dma_txa_valid && !u_cm_top.txa_dma_ready,
+        $sformatf(
+        "%s: case not reached, %0d entries of VF %0d sent, %0d write-backs taken, %s queued, port %s",
         what,
-        port_entries[f] - taken,
-        port_wbs[f] - offered_wbs,
+        host.ring[f].entries - entries,
         f,
+        port_wbs[f] - offered_wbs,
+        u_cm_top.u_dma.wb_queued[f-1] ? "one" : "none",
         u_cm_top.dma_txa_valid && !u_cm_top.txa_dma_ready ? "waiting" : "not waiting"
         ));
 
@@ -2080,7 +2149,7 @@ task automatic master_off_round(int f, int g, int g_delay, bit release_first, st
   $display("%s: %0d write-backs after bus mastering returned, %0d vector 0 messages in all",
            what, host.ring[f].stat_wbs - wbs, host.msix[f].messages[CM_VEC_THRESH]);
   ring[f].disable_ring();
-  ring[g].disable_ring();
+  foreach (others[i]) ring[others[i]].disable_ring();
   foreach (master_off_shut[i]) ring[master_off_shut[i]].disable_ring();
   repeat (host.grace) @(posedge clk);
 endtask
@@ -2091,20 +2160,238 @@ task automatic test_wb_master_off();
   ctrl.credit_init[CRED_PD] = 64;
   $display("wb_master_off: posted credits 4 header 64 data instead");
   boot(16'h1300);
-  foreach (master_off_pair[i]) vif.msix_en[master_off_pair[i]] = 1'b1;
+  foreach (master_off_vfs[i]) vif.msix_en[master_off_vfs[i]] = 1'b1;
   wait_healthy(SRC_ALL, 20000);
   for (int round = 0; round < 4; round++) begin
-    int f = master_off_pair[round % 2];
-    int g = master_off_pair[1-round%2];
-    int g_delay = round == 1 || round == 2 ? 60 : 0;
+    int f = master_off_vfs[round%3];
+    int g = master_off_vfs[(round+1)%3];
+    int h = master_off_vfs[(round+2)%3];
     bit release_first = round >= 2;
-    master_off_round(f, g, g_delay, release_first, $sformatf(
-                     "wb_master_off VF %0d, VF %0d %0d cycles later, credits back %s bus mastering",
+    master_off_round(f, g, h, release_first, $sformatf(
+                     "wb_master_off VF %0d behind VFs %0d and %0d, credits back %s bus mastering",
                      f,
                      g,
-                     g_delay,
+                     h,
                      release_first ? "before" : "after"
                      ));
   end
   quiesce(40000);
+endtask
+
+// REC_TAKEN_HELD
+// Posted and non-posted credits are held for 10,000 cycles while an FLR, a
+// bus mastering fall and an ATS enable fall each meet a TLP of their function
+// that the TX arbiter has taken and holds. The FLR ends within 4,000 cycles,
+// and none of the TLPs held reaches the host, also after the credits return.
+// A withdrawn message stays pending and is sent once bus mastering returns,
+// and an invalidate queued behind a withdrawn translated write completes.
+localparam int HELD_CYCLES = 10000;
+
+bit np_hold;
+longint np_hold_until;
+
+always @(posedge clk) begin
+  if (np_hold)
+    foreach (ctrl.returns[i])
+    if ((ctrl.returns[i].kind == CRED_NPH || ctrl.returns[i].kind == CRED_NPD) &&
+        ctrl.returns[i].due < np_hold_until)
+      ctrl.returns[i].due = np_hold_until;
+end
+
+task automatic release_np();
+  np_hold = 0;
+  foreach (ctrl.returns[i])
+    if (ctrl.returns[i].kind == CRED_NPH || ctrl.returns[i].kind == CRED_NPD)
+      ctrl.returns[i].due = vif.cycle + ctrl.return_min;
+endtask
+
+// A TLP of the function whose first beat the TX arbiter took, not sent for
+// 300 cycles
+task automatic wait_taken(int f, int timeout, string what);
+  longint start = vif.cycle;
+  int held = 0;
+  while (held < 300 && vif.cycle < start + timeout) begin
+    @(posedge clk);
+    held = u_cm_top.txa_ctl_pending[f] ? held + 1 : 0;
+  end
+  check(held >= 300, $sformatf("%s: no TLP of VF %0d waiting in the TX arbiter", what, f));
+endtask
+
+// Memory writes of the function from a cycle on. Invalidate completions are
+// messages without data, which the host model logs as well.
+task automatic no_writes_since(int f, longint cycle, string what);
+  int late = 0;
+  foreach (host.log[i])
+  if (host.log[i].func == f && host.log[i].cycle >= cycle && host.log[i].payload.size() > 0)
+    late++;
+  check(late == 0, $sformatf(
+        "%s: %0d memory writes of VF %0d at or after cycle %0d", what, late, f, cycle));
+endtask
+
+// A translation request of the function waiting on the TX arbiter's
+// request port
+function automatic bit request_waiting(int f);
+  return u_cm_top.u_txa.head_valid[4] && u_cm_top.u_txa.head_func[24+:6] == 6'(f);
+endfunction
+
+task automatic test_taken_held();
+  int fa = 1;  // FLR, with a ring entry
+  int fb = 2;  // bus mastering, with a vector 1 message
+  int fc = 3;  // bus mastering, with a ring entry
+  int fd = 4;  // ATS enable, with a translation request
+  int fe = 5;  // bus mastering, with a translated entry and an invalidate behind it
+  bit [31:0] value;
+  longint latency;
+  longint start;
+  longint at;
+  longint requests;
+  longint entries;
+  xlat_page_t page;
+  cm_xlat_inval inv;
+  string what;
+  ctrl.credit_inf[CRED_PH]  = 0;
+  ctrl.credit_inf[CRED_PD]  = 0;
+  ctrl.credit_inf[CRED_NPH] = 0;
+  ctrl.credit_init[CRED_PH] = 8;
+  ctrl.credit_init[CRED_PD] = 256;
+  ctrl.credit_init[CRED_NPH] = 1;
+  boot(16'h1300);
+  for (int g = 1; g <= 8; g++) vif.msix_en[g] = 1'b1;
+  agent.latency_min = 20;
+  agent.latency_max = 100;
+  agent.u_pct = 0;
+  agent.inval_mask = '0;
+  wait_healthy(SRC_ALL, 20000);
+
+  // FLR WITH A RING ENTRY HELD
+  what = "taken_held FLR";
+  start_ring(fa, 6, 1000);
+  wait_entries(fa, 4, 40000, what);
+  hold_posted(vif.cycle + 1000000);
+  wait_posted_spent(20000, what);
+  wait_taken(fa, 20000, what);
+  ring[fa].running = 0;
+  at = vif.cycle + 1;
+  fork
+    flr(fa, latency);
+    begin
+      repeat (HELD_CYCLES) @(posedge clk);
+      release_posted();
+    end
+  join
+  $display("%s: VF %0d flr_done after %0d cycles with posted credits held", what, fa, latency);
+  repeat (2000) @(posedge clk);
+  no_posted_since(fa, fa, at, what);
+  expect_reset_state(fa, what);
+
+  // BUS MASTERING OFF WITH A MESSAGE AND A RING ENTRY HELD
+  // A ring entry spends the posted credits and waits. A size that shuts the
+  // other ring down then queues a write-back behind it, with the vector 1
+  // message to follow. Posted headers are granted one at a time until the
+  // write-back has gone, and the message then waits.
+  what = "taken_held bus mastering";
+  start_ring(fc, 6, 1000);
+  wait_entries(fc, 4, 40000, what);
+  hold_posted(vif.cycle + 1000000);
+  wait_posted_spent(20000, what);
+  wait_taken(fc, 20000, what);
+  ring[fb].program_msix();
+  ring[fb].setup(6, 1000);
+  guest[fb].reg_write(CM_RING_SIZE, 32'd5);
+  ring[fb].enable();
+  wait_taken(fb, 20000, what);
+  for (int n = 0; n < 8 && host.ring[fb].stat_wbs == 0; n++) begin
+    return_one_held();
+    repeat (200) @(posedge clk);
+  end
+  check(host.ring[fb].stat_wbs == 1, $sformatf("%s: VF %0d shutdown write-back not sent", what, fb));
+  wait_taken(fb, 4000, what);
+  wait_taken(fc, 40000, what);
+  ring[fc].running = 0;
+  at = vif.cycle + 1;
+  entries = host.ring[fc].entries;
+  vif.bus_master_en[fb] = 1'b0;
+  vif.bus_master_en[fc] = 1'b0;
+  repeat (HELD_CYCLES) @(posedge clk);
+  release_posted();
+  repeat (2000) @(posedge clk);
+  no_posted_since(fb, fc, at, what);
+  read_reg(fb, CM_PBA_LO, value);
+  check(value[1], $sformatf("%s: VF %0d vector 1 not pending after its message was withdrawn (PBA %h)",
+                            what, fb, value));
+  vif.bus_master_en[fb] = 1'b1;
+  vif.bus_master_en[fc] = 1'b1;
+  wait_messages(fb, 1, 1, 4000, what);
+  ring[fc].running = 1;
+  fork
+    ring[fc].run(vif.cycle + 10000000);
+  join_none
+  wait_entries(fc, entries + 4, 40000, what);
+
+  // ATS ENABLE FALLING WITH A TRANSLATION REQUEST HELD
+  // One non-posted header covers the ring's first page. An invalidate of it
+  // makes the ring ask again, and that request waits.
+  what = "taken_held ATS enable";
+  np_hold = 1;
+  np_hold_until = vif.cycle + 1000000;
+  vif.ats_en[fd] = 1'b1;
+  start_ring(fd, 8, 1000);
+  wait_entries(fd, 4, 40000, what);
+  page = agent.ring_page(fd, host.ring[fd].entries);
+  void'(agent.invalidate(fd, page, 0, 0, 0));
+  start = vif.cycle;
+  while (!request_waiting(fd) && vif.cycle < start + 80000) @(posedge clk);
+  repeat (200) @(posedge clk);
+  check(request_waiting(fd), $sformatf("%s: no request of VF %0d waiting", what, fd));
+  at = vif.cycle + 1;
+  requests = agent.requests_of[fd];
+  vif.ats_en[fd] = 1'b0;
+  repeat (HELD_CYCLES) @(posedge clk);
+  release_np();
+  repeat (2000) @(posedge clk);
+  check(agent.requests_of[fd] == requests, $sformatf(
+        "%s: %0d translation requests of VF %0d reached the host after ATS enable fell",
+        what,
+        agent.requests_of[fd] - requests,
+        fd
+        ));
+  vif.ats_en[fd] = 1'b1;
+  wait_entries(fd, host.ring[fd].entries + 8, 80000, what);
+
+  // BUS MASTERING OFF WITH A TRANSLATED ENTRY HELD AND AN INVALIDATE BEHIND IT
+  // The other rings stop first, so that the entry held is this ring's
+  what = "taken_held translated entry";
+  ring[fc].running = 0;
+  ring[fd].running = 0;
+  ring[fc].disable_ring();
+  ring[fd].disable_ring();
+  repeat (host.grace) @(posedge clk);
+  vif.ats_en[fe] = 1'b1;
+  start_ring(fe, 8, 1000);
+  wait_entries(fe, 8, 80000, what);
+  hold_posted(vif.cycle + 1000000);
+  wait_posted_spent(20000, what);
+  wait_taken(fe, 20000, what);
+  ring[fe].running = 0;
+  page = agent.ring_page(fe, host.ring[fe].entries);
+  inv = agent.invalidate(fe, page, 0, 0, 0);
+  repeat (300) @(posedge clk);
+  at = vif.cycle + 1;
+  vif.bus_master_en[fe] = 1'b0;
+  repeat (HELD_CYCLES) @(posedge clk);
+  release_posted();
+  wait_invals(fe, 4000, what);
+  repeat (2000) @(posedge clk);
+  no_writes_since(fe, at, what);
+  vif.bus_master_en[fe] = 1'b1;
+  ring[fe].running = 1;
+  fork
+    ring[fe].run(vif.cycle + 10000000);
+  join_none
+  wait_entries(fe, host.ring[fe].entries + 8, 80000, what);
+
+  quiesce(40000);
+  ring_counts(fc, "taken_held VF 3");
+  ring_counts(fd, "taken_held VF 4");
+  ring_counts(fe, "taken_held VF 5");
 endtask
