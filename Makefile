@@ -62,6 +62,7 @@ elab:
 # Units whose mutant rows are all killed, proved equivalent or waived; their
 # rows of dv/mutants/mutants.tsv run in CI.
 MUTANT_UNITS := sfe cnd pool hrt rxd ctl txa atc dma msix
+MUTANT_UNITS += dcmd drsp dstate dkat
 
 mutants:
 	@bash dv/mutants/run.sh $(JOBS) $(MUTANT_UNITS)
