@@ -115,6 +115,39 @@ once high, stays high with its data stable until the transfer.
      - in
      - 4, 4
      - raw noise sample and its valid, one per source
+   * - ``seed_req_valid``, ``seed_req_ready``
+     - in, out
+     - 1
+     - seed request handshake
+   * - ``seed_req_instance``
+     - in
+     - 6
+     - function whose pool is to give the seed
+   * - ``seed_req_gen``
+     - in
+     - 1
+     - generation bit of the request
+   * - ``seed_rsp_valid``, ``seed_rsp_ready``
+     - out, in
+     - 1
+     - seed answer beat handshake
+   * - ``seed_rsp_instance``, ``seed_rsp_gen``
+     - out
+     - 6, 1
+     - function and generation bit of the request answered
+   * - ``seed_rsp_data``
+     - out
+     - 128
+     - seed beat, zero on a beat without data
+   * - ``seed_rsp_last``
+     - out
+     - 1
+     - last beat of an answer
+   * - ``seed_rsp_status``
+     - out
+     - 2
+     - 0 OK, 1 EMPTY, 2 UNHEALTHY, 3 RESET, the same on every beat of an
+       answer
 
 Beats
 -----
@@ -359,8 +392,8 @@ Function registers (every function)
      - FN_WORDS
      - RO
      - 0
-     - words granted from the pool, ring grants and words later dropped
-       for a double error included
+     - words granted from the pool, ring grants, all 16 words of each seed
+       take and words later dropped for a double error included
    * - 0x0010
      - FN_HEALTH
      - RO
@@ -387,6 +420,11 @@ Function registers (every function)
      - RO
      - 0
      - MSI-X messages sent
+   * - 0x0024
+     - FN_SEEDS
+     - RO
+     - 0
+     - seed answers with status OK, counted when their last beat is taken
 
 Ring registers (VFs, DMA ring engine)
 -------------------------------------
@@ -881,9 +919,10 @@ chosen by weighted deficit round robin.
 - A function is eligible when it is active, its level plus pending refill
   words is at most its cap less one grant (8 words, or 16 with an enabled
   ring), and it is neither in FLR nor being zeroized.
-- A function is active while it has a held read waiting or a running ring
-  with free entries, and for 512 cycles after each entropy-window read of
-  2 DW or more.
+- A function is active while it has a held read waiting, a running ring
+  with free entries, a seed request waiting or its seed-wanted flag set
+  (see "Seeds"), and for 512 cycles after each entropy-window read of 2 DW
+  or more.
 - The quantum is weight x 4 bytes. A block costs 32 bytes of deficit, and an
   eligible function whose deficit covers a block is granted one. When none
   does, every eligible function earns its quantum in one step. A function
@@ -898,8 +937,8 @@ chosen by weighted deficit round robin.
 - The 512 active cycles count from the cycle the tracker takes the read.
 - The level counts committed words only and rises when the eighth word of a
   digest is written.
-- While a function has a held read waiting, ring transfers take nothing from
-  its pool.
+- While a function has a held read waiting, ring transfers and seeds take
+  nothing from its pool.
 - The pick checks activity and caps. The write stage checks FLR and zeroize
   again and picks another function for the digest when they changed.
 - FN_LEVEL reads 0 while its function is in FLR. The PF's pool registers
@@ -911,9 +950,110 @@ Zeroize empties a pool and overwrites its 512 words with zero words with
 valid check bits. It first stops grants and refill for the pool, lets grants
 already issued finish and a refill already writing commit, cancels refill
 words whose digest has not reached the write stage (the digest goes to
-another function), resets the pointers and then sweeps. Held reads waiting
-on the pool stay waiting and complete at their deadline or when refill
-resumes.
+another function), resets the pointers and then sweeps. Held reads and seed
+requests waiting on the pool stay waiting and complete at their deadline or
+when refill resumes.
+
+Seeds
+-----
+
+The seed port lets a CTR_DRBG engine (see the cm_drbg interface, section
+"Seeds") reseed its instance f from the pool of function f. A request names
+the function in ``seed_req_instance`` and carries a generation bit, and every
+beat of its answer echoes both. We hold at most one request per function.
+
+A seed takes 16 words from the pool, all or nothing, exactly as a ring entry
+does. The first 12 words are the seed and the last 4 are discarded, so they
+reach no port. Beat k of an answer carries words 4k to 4k+3 of the take, with
+word 4k in bits 127:96 and word 4k+3 in bits 31:0, and each word keeps its
+own bit order. The engine reads a beat as 16 bytes with the first in bits
+127:120, so the first seed byte is bits 31:24 of the first word taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - beats
+     - given when
+   * - 0 OK
+     - 3, ``seed_rsp_last`` on the third
+     - 16 words were taken and none had a double error
+   * - 1 EMPTY
+     - 1
+     - the pool did not give 16 words by the deadline, one of the 16 words
+       had a double error, or the function already held a request
+   * - 2 UNHEALTHY
+     - 1
+     - no source was HEALTHY when the request was judged
+   * - 3 RESET
+     - 1
+     - the function did not exist or was in FLR when the request was judged,
+       the instance was above 32, or an FLR of the function started while
+       the request waited
+
+An answer's beats are consecutive transfers, and a beat without data has
+``seed_rsp_data`` zero. Answers of different functions may leave in any
+order.
+
+A request is registered when it is taken and judged in the next cycle. The
+first rule that applies decides:
+
+1. RESET when the instance is above 32, or the function does not exist or
+   is in FLR (``ctl_func_ok`` low).
+2. EMPTY when the function already holds a request. The answer carries the
+   generation bit of the new request, and the held request is not affected.
+3. UNHEALTHY when no source is HEALTHY.
+4. Otherwise the request is held.
+
+``seed_req_ready`` is low while a request is being judged and while its
+refusal waits for the port, so the port takes at most one request every two
+cycles.
+
+A held request waits until its pool holds 16 words. It marks the function
+active, so refill comes to it by the function's weight. Seeds are served one
+at a time, round robin among the functions whose pool holds 16 words. In the
+take stage a held-read request goes first, then a seed, then a ring entry. A
+seed is not taken while a held read of the function waits or has claimed
+words, and while a seed of the function waits, ``pool_dma_avail`` of the
+function is low, so the next 16 words go to the seed rather than to the
+ring.
+
+The deadline is 1,536 cycles after the request is taken. A request that has
+not been granted its words by then is answered EMPTY. The last beat of every
+answer is on the port within 2,000 cycles of the request being taken, the
+read bound of window reads, while ``seed_rsp_ready`` stays high. The engine
+keeps it high out of reset and self-test.
+
+An EMPTY at the deadline sets the function's seed-wanted flag. The flag
+keeps the function active, with its deficit, until its pool holds 16 words,
+and an FLR or zeroize of the function clears it. A low-weight function whose
+neighbours saturate may not collect 16 words within one deadline, and the
+flag lets it go on collecting its share after the EMPTY, so that the
+engine's retry is served at once. The other refusals and an EMPTY for a
+double error leave the flag unchanged.
+
+Health is judged only when a request is held. A request held while a source
+is HEALTHY is served from the pool even if every source fails afterwards, and
+it is answered EMPTY at its deadline if the pool never reaches 16 words. A
+request judged while no source is HEALTHY is answered UNHEALTHY even when the
+pool holds 16 words, so the engine learns of the failure on its next reseed
+instead of at a deadline, as a guest does from the held-read header.
+
+A double-error word among the 16 words fails the seed with EMPTY, and none of
+its words is delivered. The word is reported as for a held read (FN_DED,
+POOL_DED and a corrected internal error of the function).
+
+An FLR of the function answers a waiting request with RESET within a few
+cycles. A seed whose words were taken before the FLR started is delivered,
+and the engine drops it as late. A zeroize refuses seed takes while it runs,
+and a waiting request stays waiting.
+
+FN_WORDS counts all 16 words of a seed take, as it counts every word that
+leaves the pool, and FN_SEEDS counts the answers with status OK. Each seed
+take is charged to the function's share through the refill it draws, like
+any other take. In the output rate of Chamomile-EP, bits delivered per
+cycle, the 12 words of an OK answer count as output, as window words and ring
+words do, and the discarded words and the words of a failed seed do not.
 
 DMA rings
 =========
@@ -1159,6 +1299,18 @@ Where requests meet
        waits
    * - an immediate read and a ready ring on one pool
      - order free; a ring gets 16 words or nothing
+   * - a held read and a seed on one pool
+     - the held read is served first, and the seed takes nothing while the
+       read waits or holds a claim
+   * - a seed and a ring on one pool
+     - the seed is served first; a ring take already in the take stage
+       finishes, and the seed gets the next 16 words
+   * - FLR of f and a seed request of f
+     - a waiting request is answered RESET; a seed whose words were taken is
+       delivered
+   * - a seed request at its deadline and its take in the take stage
+     - the take decides: a granted take is delivered, and a refused one is
+       answered EMPTY
    * - zeroize or FLR and an issued grant
      - the grant finishes streaming before the sweep
    * - zeroize or FLR and a refill
@@ -1247,7 +1399,8 @@ Resets
        opens once the requester-ID table is built (see "Beats").
    * - FLR of function f
      - Requests to f are answered with UR; f's held reads complete with the
-       reset flag; its ring stops and its unsent ring writes and write-backs
+       reset flag; a seed request of f that waits is answered RESET; its
+       ring stops and its unsent ring writes and write-backs
        are dropped; its translations are cleared; its pool is zeroized; its
        MSI-X state and registers return to reset values; its TLPs already
        queued leave; then ``flr_done[f]`` rises. A window-read completion
@@ -1350,7 +1503,7 @@ Errors found after RX decode reach the error port through the same queue.
    * - translation completion that matches no outstanding request
      - unexpected completion, with its header
      - the completion's
-   * - double-error word in a held read or a ring entry
+   * - double-error word in a held read, a ring entry or a seed
      - corrected internal error
      - the pool's
    * - known-answer test failure
@@ -1515,11 +1668,19 @@ DMA ring engine and pool manager
 ``pool_dma_gnt_valid``, ``pool_dma_gnt_ok`` (16 words or none);
 ``pool_dma_word_valid``, ``pool_dma_word_data[31:0]``, ``pool_dma_word_bad``;
 ``pool_dma_avail[32:0]`` (at least 16 words, no held read waiting or being
-served); ``dma_pool_ring_on[32:0]`` (ring enabled, running and not full).
-``pool_dma_req_ready`` is low in a cycle with a held-read take request. A
-grant is refused (``pool_dma_gnt_ok`` low) while a held read of the function
-waits or has claimed words not yet taken, so a ring take never reduces the
-words a read was promised.
+served, no seed waiting); ``dma_pool_ring_on[32:0]`` (ring enabled, running
+and not full). ``pool_dma_req_ready`` is low in a cycle with a held-read or
+seed take request. A grant is refused (``pool_dma_gnt_ok`` low) while a held
+read of the function waits or has claimed words not yet taken, so a ring
+take never reduces the words a read was promised.
+
+Seed port and pool manager
+--------------------------
+
+The seed port of cm_top goes straight to the pool manager, which also reads
+``sfe_src_state`` for the health rule and ``ctl_func_ok`` for the RESET rule
+of "Seeds". Seed takes use the take stage and the read pipeline of the
+pool SRAM with a fetch job of their own.
 
 DMA ring engine and translation cache
 -------------------------------------
