@@ -78,6 +78,9 @@ if {$design ne "cm_top"} {
     vf_enable num_vfs pf_rid first_vf_offset vf_stride
     err_valid err_ready err_func err_type err_hdr_valid err_overflow err_hdr
     src_bit src_valid
+    seed_req_valid seed_req_ready seed_req_instance seed_req_gen
+    seed_rsp_valid seed_rsp_ready seed_rsp_instance seed_rsp_gen seed_rsp_data seed_rsp_last
+    seed_rsp_status
   }] 0.40 0.40
 
   # Outputs that leave a flop with at most one gate after it, and whose

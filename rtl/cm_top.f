@@ -20,6 +20,7 @@ pool/cm_pool_take.v
 pool/cm_pool_drr.v
 pool/cm_pool_zero.v
 pool/cm_pool_sram.v
+pool/cm_pool_seed.v
 pool/cm_pool.v
 hrt/cm_hrt_entries.v
 hrt/cm_hrt_cpl.v

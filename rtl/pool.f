@@ -8,4 +8,5 @@ pool/cm_pool_take.v
 pool/cm_pool_drr.v
 pool/cm_pool_zero.v
 pool/cm_pool_sram.v
+pool/cm_pool_seed.v
 pool/cm_pool.v

@@ -348,6 +348,7 @@ module cm_formal_take_sva #(
     input logic                pool_hrt_gnt_blocked,
     input logic                hrt_job_push,
     input logic                dma_job_push,
+    input logic                seed_job_push,
     input logic [        19:0] job_data,
     input logic                commit_valid,
     input logic [         5:0] commit_func,
@@ -366,7 +367,7 @@ module cm_formal_take_sva #(
   logic [8:0] job_start;
   logic [4:0] job_words;
 
-  assign job_push  = hrt_job_push || dma_job_push;
+  assign job_push  = hrt_job_push || dma_job_push || seed_job_push;
   assign job_func  = job_data[19:14];
   assign job_start = job_data[13:5];
   assign job_words = job_data[4:0];
@@ -476,6 +477,7 @@ bind cm_pool_take cm_formal_take_sva u_cm_formal_take_sva (
     .pool_hrt_gnt_blocked(pool_hrt_gnt_blocked),
     .hrt_job_push(hrt_job_push),
     .dma_job_push(dma_job_push),
+    .seed_job_push(seed_job_push),
     .job_data(job_data),
     .commit_valid(commit_valid),
     .commit_func(commit_func),

@@ -7,8 +7,12 @@ module prove_pool_take (
     input wire [32:0] hrt_pool_claim,
     input wire        dma_pool_req_valid,
     input wire [ 5:0] dma_pool_req_func,
+    input wire        seed_take_valid,
+    input wire [ 5:0] seed_take_func,
+    input wire [32:0] seed_wait,
     input wire        hrt_job_full,
     input wire        dma_job_full,
+    input wire        seed_job_full,
     input wire        job_done,
     input wire [ 5:0] job_done_func,
     input wire        commit_valid,
@@ -30,8 +34,12 @@ module prove_pool_take (
   wire         pool_dma_gnt_valid;
   wire         pool_dma_gnt_ok;
   wire [ 32:0] pool_dma_avail;
+  wire         seed_take_ready;
+  wire         seed_gnt_valid;
+  wire         seed_gnt_ok;
   wire         hrt_job_push;
   wire         dma_job_push;
+  wire         seed_job_push;
   wire [ 19:0] job_data;
   wire [329:0] level;
   wire [329:0] level_hrt;
@@ -58,10 +66,18 @@ module prove_pool_take (
       .pool_dma_gnt_valid(pool_dma_gnt_valid),
       .pool_dma_gnt_ok(pool_dma_gnt_ok),
       .pool_dma_avail(pool_dma_avail),
+      .seed_take_valid(seed_take_valid),
+      .seed_take_ready(seed_take_ready),
+      .seed_take_func(seed_take_func),
+      .seed_gnt_valid(seed_gnt_valid),
+      .seed_gnt_ok(seed_gnt_ok),
+      .seed_wait(seed_wait),
       .hrt_job_full(hrt_job_full),
       .dma_job_full(dma_job_full),
+      .seed_job_full(seed_job_full),
       .hrt_job_push(hrt_job_push),
       .dma_job_push(dma_job_push),
+      .seed_job_push(seed_job_push),
       .job_data(job_data),
       .job_done(job_done),
       .job_done_func(job_done_func),
@@ -107,7 +123,7 @@ module prove_pool_take (
   // WORDS COMMITTED AND HANDED OUT
   // The pool is a ring of 512 words. Words are handed out from the ring in
   // order, and a job owns its words until the next lap.
-  wire        job_push = hrt_job_push || dma_job_push;
+  wire        job_push = hrt_job_push || dma_job_push || seed_job_push;
   wire [ 5:0] job_func = job_data[19:14];
   wire [ 8:0] job_start = job_data[13:5];
   wire [ 4:0] job_words = job_data[4:0];

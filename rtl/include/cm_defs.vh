@@ -59,6 +59,17 @@ localparam CM_CAP_MIN_RING = 4;  // blocks, with an enabled ring
 localparam CM_CAP_MAX = 64;
 localparam CM_CAP_DEF = 64;
 
+// SEED PORT
+localparam CM_SEED_ST_W = `CM_SEED_ST_W;
+localparam CM_SEED_OK = 2'd0;
+localparam CM_SEED_EMPTY = 2'd1;
+localparam CM_SEED_UNHEALTHY = 2'd2;
+localparam CM_SEED_RESET = 2'd3;
+localparam CM_SEED_TAKE_WORDS = 16;  // words a seed takes from its pool
+localparam CM_SEED_WORDS = 12;  // the seed, the rest of the take is discarded
+localparam CM_SEED_DEADLINE = 1536;
+localparam CM_SEED_AGE_W = 11;
+
 // HELD-READ TRACKER
 localparam CM_HRT_ENTRIES = 32;
 localparam CM_HRT_IDX_W = 5;

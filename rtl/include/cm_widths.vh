@@ -34,6 +34,9 @@
 `define CM_TAKE_W 5
 `define CM_JOB_W (`CM_FUNC_W + `CM_POOL_AW + `CM_TAKE_W)
 
+// SEED PORT
+`define CM_SEED_ST_W 2
+
 // HELD READS
 `define CM_HRT_LIMIT_W 4
 `define CM_TIME_W 12

@@ -1,4 +1,4 @@
-// Pool manager: 33 entropy pools in SECDED SRAM, refill, takes and zeroize.
+// Pool manager: 33 entropy pools in SECDED SRAM, refill, takes, seeds and zeroize.
 `include "cm_widths.vh"
 
 module cm_pool (
@@ -41,6 +41,22 @@ module cm_pool (
     output wire [ `CM_NFUNC-1:0] pool_dma_avail,
     input  wire [ `CM_NFUNC-1:0] dma_pool_ring_on,
 
+    // SEED PORT
+    input  wire                     seed_req_valid,
+    output wire                     seed_req_ready,
+    input  wire [   `CM_FUNC_W-1:0] seed_req_instance,
+    input  wire                     seed_req_gen,
+    output wire                     seed_rsp_valid,
+    input  wire                     seed_rsp_ready,
+    output wire [   `CM_FUNC_W-1:0] seed_rsp_instance,
+    output wire                     seed_rsp_gen,
+    output wire [   `CM_BEAT_W-1:0] seed_rsp_data,
+    output wire                     seed_rsp_last,
+    output wire [`CM_SEED_ST_W-1:0] seed_rsp_status,
+
+    // SOURCE STATES
+    input wire [`CM_NSRC*`CM_SRC_ST_W-1:0] sfe_src_state,
+
     // REGISTER BUS
     input  wire                  rb_valid,
     input  wire                  rb_write,
@@ -52,6 +68,7 @@ module cm_pool (
     output wire [          31:0] pool_rb_rdata,
 
     // FUNCTION CONTROL
+    input  wire [ `CM_NFUNC-1:0] ctl_func_ok,
     input  wire [ `CM_NFUNC-1:0] ctl_flr_busy,
     output wire [ `CM_NFUNC-1:0] pool_flr_done,
     output wire                  pool_ctl_ded_valid,
@@ -99,6 +116,20 @@ module cm_pool (
   wire [CM_POOL_BANKS*CM_BANK_AW-1:0] sweep_addr;
   wire [           CM_POOL_BANKS-1:0] sweep_gnt;
   wire                                sec_valid;
+  wire                                seed_take_valid;
+  wire                                seed_take_ready;
+  wire [               CM_FUNC_W-1:0] seed_take_func;
+  wire                                seed_gnt_valid;
+  wire                                seed_gnt_ok;
+  wire [                CM_NFUNC-1:0] seed_wait;
+  wire [                CM_NFUNC-1:0] seed_active;
+  wire                                seed_job_push;
+  wire                                seed_job_full;
+  wire                                seed_word_valid;
+  wire [               CM_WORD_W-1:0] seed_word_data;
+  wire                                seed_word_bad;
+  wire                                seed_stat_valid;
+  wire [               CM_FUNC_W-1:0] seed_stat_func;
 
   // The source of a digest does not steer the pick
   /* verilator lint_off UNUSEDSIGNAL */
@@ -106,30 +137,32 @@ module cm_pool (
   /* verilator lint_on UNUSEDSIGNAL */
 
   cm_pool_regs u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rb_valid     (rb_valid),
-      .rb_write     (rb_write),
-      .rb_func      (rb_func),
-      .rb_addr      (rb_addr),
-      .rb_wdata     (rb_wdata),
-      .rb_be        (rb_be),
-      .pool_rb_hit  (pool_rb_hit),
-      .pool_rb_rdata(pool_rb_rdata),
-      .flr_busy     (ctl_flr_busy),
-      .level        (level),
-      .take_valid   (take_valid),
-      .take_func    (take_func),
-      .take_words   (take_words),
-      .ded_valid    (pool_ctl_ded_valid),
-      .ded_func     (pool_ctl_ded_func),
-      .sec_valid    (sec_valid),
-      .zero_busy    (zero_busy),
-      .cfg_weight   (cfg_weight),
-      .cfg_cap      (cfg_cap),
-      .zero_go      (zero_go),
-      .zero_all     (zero_all),
-      .zero_func    (zero_func)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rb_valid       (rb_valid),
+      .rb_write       (rb_write),
+      .rb_func        (rb_func),
+      .rb_addr        (rb_addr),
+      .rb_wdata       (rb_wdata),
+      .rb_be          (rb_be),
+      .pool_rb_hit    (pool_rb_hit),
+      .pool_rb_rdata  (pool_rb_rdata),
+      .flr_busy       (ctl_flr_busy),
+      .level          (level),
+      .take_valid     (take_valid),
+      .take_func      (take_func),
+      .take_words     (take_words),
+      .ded_valid      (pool_ctl_ded_valid),
+      .ded_func       (pool_ctl_ded_func),
+      .sec_valid      (sec_valid),
+      .zero_busy      (zero_busy),
+      .seed_stat_valid(seed_stat_valid),
+      .seed_stat_func (seed_stat_func),
+      .cfg_weight     (cfg_weight),
+      .cfg_cap        (cfg_cap),
+      .zero_go        (zero_go),
+      .zero_all       (zero_all),
+      .zero_func      (zero_func)
   );
 
   cm_pool_take u_take (
@@ -150,10 +183,18 @@ module cm_pool (
       .pool_dma_gnt_valid  (pool_dma_gnt_valid),
       .pool_dma_gnt_ok     (pool_dma_gnt_ok),
       .pool_dma_avail      (pool_dma_avail),
+      .seed_take_valid     (seed_take_valid),
+      .seed_take_ready     (seed_take_ready),
+      .seed_take_func      (seed_take_func),
+      .seed_gnt_valid      (seed_gnt_valid),
+      .seed_gnt_ok         (seed_gnt_ok),
+      .seed_wait           (seed_wait),
       .hrt_job_full        (hrt_job_full),
       .dma_job_full        (dma_job_full),
+      .seed_job_full       (seed_job_full),
       .hrt_job_push        (hrt_job_push),
       .dma_job_push        (dma_job_push),
+      .seed_job_push       (seed_job_push),
       .job_data            (job_data),
       .job_done            (job_done),
       .job_done_func       (job_done_func),
@@ -179,6 +220,7 @@ module cm_pool (
       .hrt_pool_act_valid(hrt_pool_act_valid),
       .hrt_pool_act_func (hrt_pool_act_func),
       .dma_pool_ring_on  (dma_pool_ring_on),
+      .seed_active       (seed_active),
       .flr_busy          (ctl_flr_busy),
       .cfg_weight        (cfg_weight),
       .cfg_cap           (cfg_cap),
@@ -218,9 +260,11 @@ module cm_pool (
       .rst_n              (rst_n),
       .hrt_job_push       (hrt_job_push),
       .dma_job_push       (dma_job_push),
+      .seed_job_push      (seed_job_push),
       .job_data           (job_data),
       .hrt_job_full       (hrt_job_full),
       .dma_job_full       (dma_job_full),
+      .seed_job_full      (seed_job_full),
       .job_done           (job_done),
       .job_done_func      (job_done_func),
       .wr_start           (wr_start),
@@ -238,9 +282,46 @@ module cm_pool (
       .pool_dma_word_valid(pool_dma_word_valid),
       .pool_dma_word_data (pool_dma_word_data),
       .pool_dma_word_bad  (pool_dma_word_bad),
+      .seed_word_valid    (seed_word_valid),
+      .seed_word_data     (seed_word_data),
+      .seed_word_bad      (seed_word_bad),
       .ded_valid          (pool_ctl_ded_valid),
       .ded_func           (pool_ctl_ded_func),
       .sec_valid          (sec_valid)
+  );
+
+  cm_pool_seed u_seed (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seed_req_valid   (seed_req_valid),
+      .seed_req_ready   (seed_req_ready),
+      .seed_req_instance(seed_req_instance),
+      .seed_req_gen     (seed_req_gen),
+      .seed_rsp_valid   (seed_rsp_valid),
+      .seed_rsp_ready   (seed_rsp_ready),
+      .seed_rsp_instance(seed_rsp_instance),
+      .seed_rsp_gen     (seed_rsp_gen),
+      .seed_rsp_data    (seed_rsp_data),
+      .seed_rsp_last    (seed_rsp_last),
+      .seed_rsp_status  (seed_rsp_status),
+      .sfe_src_state    (sfe_src_state),
+      .ctl_func_ok      (ctl_func_ok),
+      .flr_busy         (ctl_flr_busy),
+      .zeroizing        (zeroizing),
+      .hrt_pool_claim   (hrt_pool_claim),
+      .level            (level),
+      .seed_take_valid  (seed_take_valid),
+      .seed_take_ready  (seed_take_ready),
+      .seed_take_func   (seed_take_func),
+      .seed_gnt_valid   (seed_gnt_valid),
+      .seed_gnt_ok      (seed_gnt_ok),
+      .seed_wait        (seed_wait),
+      .seed_active      (seed_active),
+      .seed_word_valid  (seed_word_valid),
+      .seed_word_data   (seed_word_data),
+      .seed_word_bad    (seed_word_bad),
+      .seed_stat_valid  (seed_stat_valid),
+      .seed_stat_func   (seed_stat_func)
   );
 
 endmodule

@@ -15,6 +15,7 @@ module cm_pool_drr (
     input wire                  hrt_pool_act_valid,
     input wire [`CM_FUNC_W-1:0] hrt_pool_act_func,
     input wire [ `CM_NFUNC-1:0] dma_pool_ring_on,
+    input wire [ `CM_NFUNC-1:0] seed_active,
     input wire [ `CM_NFUNC-1:0] flr_busy,
 
     // CONFIGURATION AND POOL STATE
@@ -228,7 +229,8 @@ module cm_pool_drr (
       wire [DEFICIT_W-1:0] grant_bytes = ring_q[f] ? PAIR_BYTES : BLOCK_BYTES;
       wire [DEFICIT_W-1:0] quantum = {1'b0, weight, 2'b00};
       wire [CM_LEVEL_W:0] fill = level[f*CM_LEVEL_W+:CM_LEVEL_W] + pending_q[f] + grant_words;
-      wire active = (act_timer_q[f] != {ACT_W{1'b0}}) || hrt_pool_wait[f] || ring_q[f];
+      wire active = (act_timer_q[f] != {ACT_W{1'b0}}) || hrt_pool_wait[f] || ring_q[f] ||
+                    seed_active[f];
       wire apply_f = pick_apply && (pick_q == f);
       wire commit_f = commit_valid && (commit_func == f);
       wire writing_f = writing_q && (writing_func_q == f);

@@ -27,6 +27,8 @@ module cm_pool_regs (
     input wire [           `CM_FUNC_W-1:0] ded_func,
     input wire                             sec_valid,
     input wire                             zero_busy,
+    input wire                             seed_stat_valid,
+    input wire [           `CM_FUNC_W-1:0] seed_stat_func,
 
     // CONFIGURATION OUT
     output wire [`CM_NFUNC*`CM_WEIGHT_W-1:0] cfg_weight,
@@ -70,6 +72,7 @@ module cm_pool_regs (
 
   reg [31:0] ded_count_q[0:CM_NFUNC-1];
   reg [31:0] words_count_q[0:CM_NFUNC-1];
+  reg [31:0] seeds_count_q[0:CM_NFUNC-1];
   reg [CM_WEIGHT_W-1:0] weight_q[0:CM_NFUNC-1];
   reg [CM_CAP_W-1:0] cap_q[0:CM_NFUNC-1];
   reg [31:0] sec_total_q;
@@ -82,11 +85,12 @@ module cm_pool_regs (
   wire hit_level = func_ok && (rb_addr == CM_FN_LEVEL);
   wire hit_ded = func_ok && (rb_addr == CM_FN_DED);
   wire hit_words = func_ok && (rb_addr == CM_FN_WORDS);
+  wire hit_seeds = func_ok && (rb_addr == CM_FN_SEEDS);
   wire hit_zero = pf && (rb_addr == CM_POOL_ZERO);
   wire hit_sec_total = pf && (rb_addr == CM_POOL_SEC);
   wire hit_ded_total = pf && (rb_addr == CM_POOL_DED);
   wire hit_cfg = pf && (rb_addr[15:8] == CM_POOL_CFG[15:8]) && (cfg_index < CM_NFUNC);
-  wire                   hit_any = hit_level || hit_ded || hit_words || hit_zero ||
+  wire                   hit_any = hit_level || hit_ded || hit_words || hit_seeds || hit_zero ||
                                    hit_sec_total || hit_ded_total || hit_cfg;
   wire cfg_write = rb_valid && rb_write && hit_cfg;
   wire zero_write = rb_valid && rb_write && hit_zero;
@@ -105,6 +109,9 @@ module cm_pool_regs (
     end
     if (hit_words) begin
       read_value = words_count_q[rb_func];
+    end
+    if (hit_seeds) begin
+      read_value = seeds_count_q[rb_func];
     end
     if (hit_zero) begin
       read_value[CM_POOL_ZERO_FUNC_LO+:CM_FUNC_W] = zero_func;
@@ -157,15 +164,20 @@ module cm_pool_regs (
         if (!rst_n) begin
           ded_count_q[f]   <= 32'd0;
           words_count_q[f] <= 32'd0;
+          seeds_count_q[f] <= 32'd0;
         end else if (flr_busy[f]) begin
           ded_count_q[f]   <= 32'd0;
           words_count_q[f] <= 32'd0;
+          seeds_count_q[f] <= 32'd0;
         end else begin
           if (ded_valid && ded_func == f) begin
             ded_count_q[f] <= ded_count_q[f] + 32'd1;
           end
           if (take_hit_q[f]) begin
             words_count_q[f] <= words_count_q[f] + {27'd0, take_words_q};
+          end
+          if (seed_stat_valid && seed_stat_func == f) begin
+            seeds_count_q[f] <= seeds_count_q[f] + 32'd1;
           end
         end
       end

@@ -8,9 +8,11 @@ module cm_pool_sram (
     // FETCH JOBS
     input  wire                  hrt_job_push,
     input  wire                  dma_job_push,
+    input  wire                  seed_job_push,
     input  wire [ `CM_JOB_W-1:0] job_data,
     output wire                  hrt_job_full,
     output wire                  dma_job_full,
+    output wire                  seed_job_full,
     output reg                   job_done,
     output reg  [`CM_FUNC_W-1:0] job_done_func,
 
@@ -34,6 +36,9 @@ module cm_pool_sram (
     output reg        pool_dma_word_valid,
     output reg [31:0] pool_dma_word_data,
     output reg        pool_dma_word_bad,
+    output reg        seed_word_valid,
+    output reg [31:0] seed_word_data,
+    output reg        seed_word_bad,
 
     // ERRORS
     output reg                  ded_valid,
@@ -94,12 +99,35 @@ module cm_pool_sram (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // One seed is served at a time, so its job needs no queue
+  reg                  seed_job_valid_q;
+  reg  [ CM_JOB_W-1:0] seed_job_q;
+  reg  [CM_TAKE_W-1:0] seed_index_q;
+  wire                 seed_pop;
+
+  assign seed_job_full = seed_job_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_job_valid_q <= 1'b0;
+      seed_job_q <= {CM_JOB_W{1'b0}};
+    end else if (seed_job_push) begin
+      seed_job_valid_q <= 1'b1;
+      seed_job_q <= job_data;
+    end else if (seed_pop) begin
+      seed_job_valid_q <= 1'b0;
+    end
+  end
+
   wire [  CM_FUNC_W-1:0] hrt_func = hrt_head[CM_JOB_W-1-:CM_FUNC_W];
   wire [ CM_POOL_AW-1:0] hrt_addr = hrt_head[CM_TAKE_W+:CM_POOL_AW] + {4'd0, hrt_index_q};
   wire                   hrt_last = (hrt_index_q + 1'b1 == hrt_head[CM_TAKE_W-1:0]);
   wire [  CM_FUNC_W-1:0] dma_func = dma_head[CM_JOB_W-1-:CM_FUNC_W];
   wire [ CM_POOL_AW-1:0] dma_addr = dma_head[CM_TAKE_W+:CM_POOL_AW] + {4'd0, dma_index_q};
   wire                   dma_last = (dma_index_q + 1'b1 == dma_head[CM_TAKE_W-1:0]);
+  wire [  CM_FUNC_W-1:0] seed_func = seed_job_q[CM_JOB_W-1-:CM_FUNC_W];
+  wire [ CM_POOL_AW-1:0] seed_addr = seed_job_q[CM_TAKE_W+:CM_POOL_AW] + {4'd0, seed_index_q};
+  wire                   seed_last = (seed_index_q + 1'b1 == seed_job_q[CM_TAKE_W-1:0]);
 
   // REFILL WRITER
   reg                    write_busy_q;
@@ -125,13 +153,14 @@ module cm_pool_sram (
   // A sweep refused three times in a row takes its bank in the fourth cycle,
   // and the normal access waits.
   reg  [CM_POOL_BANKS-1:0] starve_force;
-  reg  [              1:0] starve_q                              [0:CM_POOL_BANKS-1];
+  reg  [              1:0] starve_q                                      [0:CM_POOL_BANKS-1];
 
   wire                     hrt_cand = !hrt_empty;
   wire                     write_cand = write_busy_q;
+  wire                     seed_cand = seed_job_valid_q;
   wire                     dma_cand = !dma_empty;
 
-  reg  [              1:0] pick;  // 0 held read, 1 refill, 2 DMA
+  reg  [              1:0] pick;  // 0 held read, 1 refill, 2 DMA, 3 seed
   reg  [       BANK_W-1:0] pick_bank;
   reg  [    CM_FUNC_W-1:0] pick_func;
   reg  [   CM_POOL_AW-1:0] pick_addr;
@@ -139,6 +168,7 @@ module cm_pool_sram (
   localparam [1:0] PICK_HRT = 2'd0;
   localparam [1:0] PICK_WRITE = 2'd1;
   localparam [1:0] PICK_DMA = 2'd2;
+  localparam [1:0] PICK_SEED = 2'd3;
 
   always @(*) begin
     if (hrt_cand) begin
@@ -149,6 +179,10 @@ module cm_pool_sram (
       pick      = PICK_WRITE;
       pick_func = write_func_q;
       pick_addr = write_base_q + {6'd0, write_index_q};
+    end else if (seed_cand) begin
+      pick      = PICK_SEED;
+      pick_func = seed_func;
+      pick_addr = seed_addr;
     end else begin
       pick      = PICK_DMA;
       pick_func = dma_func;
@@ -157,13 +191,15 @@ module cm_pool_sram (
     pick_bank = pick_func[CM_FUNC_W-1:2];
   end
 
-  wire normal_issue = (hrt_cand || write_cand || dma_cand) && !starve_force[pick_bank];
+  wire normal_issue = (hrt_cand || write_cand || seed_cand || dma_cand) && !starve_force[pick_bank];
   wire hrt_issue = normal_issue && (pick == PICK_HRT);
   wire write_issue = normal_issue && (pick == PICK_WRITE);
   wire dma_issue = normal_issue && (pick == PICK_DMA);
+  wire seed_issue = normal_issue && (pick == PICK_SEED);
 
-  assign hrt_pop = hrt_issue && hrt_last;
-  assign dma_pop = dma_issue && dma_last;
+  assign hrt_pop  = hrt_issue && hrt_last;
+  assign dma_pop  = dma_issue && dma_last;
+  assign seed_pop = seed_issue && seed_last;
 
   // BANKS
   reg  [CM_POOL_BANKS-1:0] bank_ce_q;
@@ -225,6 +261,7 @@ module cm_pool_sram (
     if (!rst_n) begin
       hrt_index_q    <= 5'd0;
       dma_index_q    <= 5'd0;
+      seed_index_q   <= 5'd0;
       write_busy_q   <= 1'b0;
       write_func_q   <= {CM_FUNC_W{1'b0}};
       write_base_q   <= {CM_POOL_AW{1'b0}};
@@ -241,6 +278,9 @@ module cm_pool_sram (
       end
       if (dma_issue) begin
         dma_index_q <= dma_last ? 5'd0 : dma_index_q + 1'b1;
+      end
+      if (seed_issue) begin
+        seed_index_q <= seed_last ? 5'd0 : seed_index_q + 1'b1;
       end
 
       if (wr_start) begin
@@ -264,51 +304,51 @@ module cm_pool_sram (
       // issued after the write has reached the bank.
       commit_valid  <= write_issue && (write_index_q == 3'd7);
       commit_func   <= write_func_q;
-      job_done      <= hrt_pop || dma_pop;
-      job_done_func <= hrt_pop ? hrt_func : dma_func;
+      job_done      <= hrt_pop || dma_pop || seed_pop;
+      job_done_func <= pick_func;
     end
   end
 
   // READ PIPELINE
   reg                 read_s1;
-  reg                 read_dma_s1;
+  reg [          1:0] read_dest_s1;  // pick code of the fetch
   reg [CM_FUNC_W-1:0] read_func_s1;
   reg [   BANK_W-1:0] read_bank_s1;
   reg                 read_s2;
-  reg                 read_dma_s2;
+  reg [          1:0] read_dest_s2;
   reg [CM_FUNC_W-1:0] read_func_s2;
   reg [   BANK_W-1:0] read_bank_s2;
   reg                 read_s3;
-  reg                 read_dma_s3;
+  reg [          1:0] read_dest_s3;
   reg [CM_FUNC_W-1:0] read_func_s3;
   reg [ CM_ECC_W-1:0] read_code_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_s1      <= 1'b0;
-      read_dma_s1  <= 1'b0;
+      read_dest_s1 <= PICK_HRT;
       read_func_s1 <= {CM_FUNC_W{1'b0}};
       read_bank_s1 <= {BANK_W{1'b0}};
       read_s2      <= 1'b0;
-      read_dma_s2  <= 1'b0;
+      read_dest_s2 <= PICK_HRT;
       read_func_s2 <= {CM_FUNC_W{1'b0}};
       read_bank_s2 <= {BANK_W{1'b0}};
       read_s3      <= 1'b0;
-      read_dma_s3  <= 1'b0;
+      read_dest_s3 <= PICK_HRT;
       read_func_s3 <= {CM_FUNC_W{1'b0}};
       read_code_s3 <= {CM_ECC_W{1'b0}};
     end else begin
-      read_s1      <= hrt_issue || dma_issue;
-      read_dma_s1  <= dma_issue;
+      read_s1      <= hrt_issue || dma_issue || seed_issue;
+      read_dest_s1 <= pick;
       read_func_s1 <= pick_func;
       read_bank_s1 <= pick_bank;
       read_s2      <= read_s1;
-      read_dma_s2  <= read_dma_s1;
+      read_dest_s2 <= read_dest_s1;
       read_func_s2 <= read_func_s1;
       read_bank_s2 <= read_bank_s1;
       read_s3      <= read_s2;
       if (read_s2) begin
-        read_dma_s3  <= read_dma_s2;
+        read_dest_s3 <= read_dest_s2;
         read_func_s3 <= read_func_s2;
         read_code_s3 <= bank_rdata[read_bank_s2];
       end
@@ -335,16 +375,22 @@ module cm_pool_sram (
       pool_dma_word_valid <= 1'b0;
       pool_dma_word_data  <= {CM_WORD_W{1'b0}};
       pool_dma_word_bad   <= 1'b0;
+      seed_word_valid     <= 1'b0;
+      seed_word_data      <= {CM_WORD_W{1'b0}};
+      seed_word_bad       <= 1'b0;
       ded_valid           <= 1'b0;
       ded_func            <= {CM_FUNC_W{1'b0}};
       sec_valid           <= 1'b0;
     end else begin
-      pool_hrt_word_valid <= read_s3 && !read_dma_s3;
-      pool_dma_word_valid <= read_s3 && read_dma_s3;
+      pool_hrt_word_valid <= read_s3 && (read_dest_s3 == PICK_HRT);
+      pool_dma_word_valid <= read_s3 && (read_dest_s3 == PICK_DMA);
+      seed_word_valid     <= read_s3 && (read_dest_s3 == PICK_SEED);
       pool_hrt_word_data  <= read_double ? {CM_WORD_W{1'b0}} : read_data;
       pool_dma_word_data  <= read_double ? {CM_WORD_W{1'b0}} : read_data;
+      seed_word_data      <= read_double ? {CM_WORD_W{1'b0}} : read_data;
       pool_hrt_word_bad   <= read_double;
       pool_dma_word_bad   <= read_double;
+      seed_word_bad       <= read_double;
       ded_valid           <= read_s3 && read_double;
       ded_func            <= read_func_s3;
       sec_valid           <= read_s3 && read_single;

@@ -53,7 +53,19 @@ module cm_top (
     output wire [     `CM_BEAT_W-1:0] err_hdr,
     // Noise sources
     input  wire [       `CM_NSRC-1:0] src_bit,
-    input  wire [       `CM_NSRC-1:0] src_valid
+    input  wire [       `CM_NSRC-1:0] src_valid,
+    // Seed port
+    input  wire                       seed_req_valid,
+    output wire                       seed_req_ready,
+    input  wire [     `CM_FUNC_W-1:0] seed_req_instance,
+    input  wire                       seed_req_gen,
+    output wire                       seed_rsp_valid,
+    input  wire                       seed_rsp_ready,
+    output wire [     `CM_FUNC_W-1:0] seed_rsp_instance,
+    output wire                       seed_rsp_gen,
+    output wire [     `CM_BEAT_W-1:0] seed_rsp_data,
+    output wire                       seed_rsp_last,
+    output wire [  `CM_SEED_ST_W-1:0] seed_rsp_status
 );
 
   // The shared include files hold more fields than one module uses.
@@ -454,6 +466,19 @@ module cm_top (
       .pool_dma_word_bad(pool_dma_word_bad),
       .pool_dma_avail(pool_dma_avail),
       .dma_pool_ring_on(dma_pool_ring_on),
+      .seed_req_valid(seed_req_valid),
+      .seed_req_ready(seed_req_ready),
+      .seed_req_instance(seed_req_instance),
+      .seed_req_gen(seed_req_gen),
+      .seed_rsp_valid(seed_rsp_valid),
+      .seed_rsp_ready(seed_rsp_ready),
+      .seed_rsp_instance(seed_rsp_instance),
+      .seed_rsp_gen(seed_rsp_gen),
+      .seed_rsp_data(seed_rsp_data),
+      .seed_rsp_last(seed_rsp_last),
+      .seed_rsp_status(seed_rsp_status),
+      .sfe_src_state(sfe_src_state),
+      .ctl_func_ok(ctl_func_ok),
       .ctl_flr_busy(ctl_flr_busy),
       .pool_flr_done(pool_flr_done),
       .pool_ctl_ded_valid(pool_ctl_ded_valid),
