@@ -53,6 +53,19 @@ interface cm_top_if (
   logic   [  3:0] src_bit;
   logic   [  3:0] src_valid;
 
+  // The seed port is idle unless a test drives it
+  logic           seed_req_valid = 1'b0;
+  logic           seed_req_ready;
+  logic   [  5:0] seed_req_instance = '0;
+  logic           seed_req_gen = 1'b0;
+  logic           seed_rsp_valid;
+  logic           seed_rsp_ready = 1'b1;
+  logic   [  5:0] seed_rsp_instance;
+  logic           seed_rsp_gen;
+  logic   [127:0] seed_rsp_data;
+  logic           seed_rsp_last;
+  logic   [  1:0] seed_rsp_status;
+
   // Testbench time base
   longint         cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;

@@ -29,6 +29,8 @@ module tb_gl_reset;
     check_known("tx_valid", $isunknown(vif.tx_valid));
     check_known("err_valid", $isunknown(vif.err_valid));
     check_known("flr_done", $isunknown(vif.flr_done));
+    check_known("seed_req_ready", $isunknown(vif.seed_req_ready));
+    check_known("seed_rsp_valid", $isunknown(vif.seed_rsp_valid));
 
     if (vif.tx_valid === 1'b1) begin
       check_known("tx_sop", $isunknown(vif.tx_sop));
@@ -57,10 +59,14 @@ module tb_gl_reset;
 
   // No port accepts or offers a transfer while reset is asserted
   function automatic void check_quiet();
-    if ({vif.rx_ready, vif.rx_np_ok, vif.tx_valid, vif.err_valid, vif.flr_done} === '0) return;
+    if ({vif.rx_ready, vif.rx_np_ok, vif.tx_valid, vif.err_valid, vif.flr_done, vif.seed_req_ready,
+         vif.seed_rsp_valid} === '0)
+      return;
     errors++;
-    $error("[%0d] during reset: rx_ready %b rx_np_ok %b tx_valid %b err_valid %b flr_done %h",
-           vif.cycle, vif.rx_ready, vif.rx_np_ok, vif.tx_valid, vif.err_valid, vif.flr_done);
+    $error(
+        "[%0d] during reset: rx_ready %b rx_np_ok %b tx_valid %b err_valid %b flr_done %h seed_req_ready %b seed_rsp_valid %b",
+        vif.cycle, vif.rx_ready, vif.rx_np_ok, vif.tx_valid, vif.err_valid, vif.flr_done,
+        vif.seed_req_ready, vif.seed_rsp_valid);
   endfunction
 
   // IDLE INPUTS

@@ -61,9 +61,22 @@ module tb_pool;
   logic        pool_rb_hit;
   logic [31:0] pool_rb_rdata;
   logic [32:0] ctl_flr_busy = '0;
+  wire  [32:0] ctl_func_ok = ~ctl_flr_busy;
   logic [32:0] pool_flr_done;
   logic        pool_ctl_ded_valid;
   logic [ 5:0] pool_ctl_ded_func;
+  logic         seed_req_valid = 0;
+  logic         seed_req_ready;
+  logic [  5:0] seed_req_instance = '0;
+  logic         seed_req_gen = 0;
+  logic         seed_rsp_valid;
+  logic         seed_rsp_ready = 1;
+  logic [  5:0] seed_rsp_instance;
+  logic         seed_rsp_gen;
+  logic [127:0] seed_rsp_data;
+  logic         seed_rsp_last;
+  logic [  1:0] seed_rsp_status;
+  logic [  7:0] sfe_src_state = 8'h55;  // every source healthy
 
   always #1 clk = ~clk;
 
