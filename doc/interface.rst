@@ -699,10 +699,10 @@ PF global registers
 
 A write of a value outside a field's range stores the nearest limit, so a
 weight of 0 reads back 1 and a cap of 100 reads back 64. For a function with
-an enabled ring the pool uses a cap of at least 4 blocks whatever
-POOL_CFG holds, because a cap of 2 or 3 blocks can leave a ring waiting for
-16 words that refill will never bring. POOL_CFG and HRT_CFG of function f
-exist for f = 0 to 32.
+an enabled ring, a seed request waiting or its seed-wanted flag set, the pool
+uses a cap of at least 4 blocks whatever POOL_CFG holds, because a cap of 2
+or 3 blocks can leave a ring or a seed waiting for 16 words that refill will
+never bring. POOL_CFG and HRT_CFG of function f exist for f = 0 to 32.
 
 MSI-X table and PBA
 -------------------
@@ -1010,7 +1010,10 @@ refusal waits for the port, so the port takes at most one request every two
 cycles.
 
 A held request waits until its pool holds 16 words. It marks the function
-active, so refill comes to it by the function's weight. Seeds are served one
+active, so refill comes to it by the function's weight, and it raises the
+function's cap to 4 blocks as an enabled ring does (see "PF global
+registers"). With a cap of 2 blocks, a pool left with 9 to 15 words by
+window reads would get no more refill. Seeds are served one
 at a time, round robin among the functions whose pool holds 16 words. In the
 take stage a held-read request goes first, then a seed, then a ring entry. A
 seed is not taken while a held read of the function waits or has claimed

@@ -223,7 +223,10 @@ module cm_pool_drr (
     for (f = 0; f < CM_NFUNC; f = f + 1) begin : g_func
       wire [CM_WEIGHT_W-1:0] weight = cfg_weight[f*CM_WEIGHT_W+:CM_WEIGHT_W];
       wire [CM_CAP_W-1:0] cap = cfg_cap[f*CM_CAP_W+:CM_CAP_W];
-      wire [CM_CAP_W-1:0] cap_eff = (ring_q[f] && cap < CM_CAP_MIN_RING) ? CM_CAP_MIN_RING : cap;
+      // A seed needs 16 words at once, as a ring entry does, and a cap of 2
+      // blocks would stop refill with 9 to 15 words in the pool
+      wire [CM_CAP_W-1:0] cap_eff = ((ring_q[f] || seed_active[f]) && cap < CM_CAP_MIN_RING) ?
+          CM_CAP_MIN_RING : cap;
       wire [CM_LEVEL_W:0] cap_words = {1'b0, cap_eff, 3'b000};
       wire [CM_LEVEL_W-1:0] grant_words = ring_q[f] ? PAIR_WORDS : BLOCK_WORDS;
       wire [DEFICIT_W-1:0] grant_bytes = ring_q[f] ? PAIR_BYTES : BLOCK_BYTES;
