@@ -123,6 +123,81 @@ when ring-fed. Because 3% of a share must cover one grant, the 3% target is asse
 only for shares of 33.3 blocks or more (read-fed) and 66.7 blocks or more
 (ring-fed). The smaller shares that miss it are printed.
 
+Seed port
+=========
+
+The seed tests run in the top-level bench with an engine model on the seed
+port (``dv/models/cm_seed_agent.sv``). It sends requests with the generation
+bit flipped each time, as the engine does, and takes every answer beat. The
+reference model judges each request by the rules of "Seeds" in the
+interface specification when it is taken, and the answer must be one that
+the rules allow. The agent checks that an OK answer is three beats and any
+other answer one beat without data, that every answer comes within 2,000
+cycles of its request while ``seed_rsp_ready`` stays high, and that a refusal
+comes within 16 cycles. It writes every OK seed into the delivered-block log,
+so the Python check follows seed words through the pool as it follows window
+and ring words. For a function whose pool gives only seeds and ring entries,
+each seed must be the first 12 words of two whole digests. The 4 words a
+seed discards are marked used, and a seed word that reaches another function,
+or reaches its own twice, fails the test. FN_SEEDS and FN_WORDS (16 words per
+seed) are read when nothing is in flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - top_seed_basic
+     - eight seeds each for the PF, among its own window reads at a cap of 2
+       blocks, and for VF 3, with ``seed_rsp_ready`` at 70%: every answer
+       OK and its words from logged windows; RESET for a VF that does not
+       exist and for instance 40
+   * - top_seed_bound
+     - a seed on an empty pool, then one request from every function at
+       once on empty pools and again on pools that the seed-wanted flags
+       filled to 16 words: every answer within 2,000 cycles, the second
+       wave all OK
+   * - top_seed_failed
+     - a request held while the only source is healthy, whose source fails
+       before a digest is made: EMPTY at the deadline; requests once no
+       source is healthy: UNHEALTHY at once
+   * - top_seed_wanted
+     - a VF at weight 1 seeding while the other 31 VFs read at weight 4:
+       its first request EMPTY at the deadline, its pool then filled to 16
+       words by the seed-wanted flag, and its retry OK within 64 cycles
+   * - top_seed_ring
+     - a ring VF at a cap of 2 blocks asks for a seed every 1,000 to 3,000
+       cycles for 60,000 cycles: at least 20 entries and 15 seeds, every
+       seed OK, no gap of 8,000 cycles between entries
+   * - top_seed_flr
+     - a waiting request of a VF and of the PF meet an FLR of their
+       function and of the PF: RESET within 64 cycles of ``flr_req``, RESET
+       at once during the FLR, OK again afterwards
+   * - top_seed_second
+     - a second request of a function that holds one: EMPTY within 16
+       cycles with its own generation bit, the held request answered later
+   * - top_seed_ded
+     - two flipped bits in a word of the two digests a seed takes: EMPTY
+       before the deadline, no word of the two digests delivered, FN_DED 1
+       and one corrected internal error record; the next seed OK
+   * - top_seed_throughput
+     - the PF and VFs 1 to 30 hold window reads from reset while VFs 31 and
+       32 ask for seeds, for 200,000 cycles: at least 0.95 bits per cycle
+       counting window bytes and 48 bytes per OK seed, and at least 10
+       seeds delivered
+
+Seeds of a function whose own held reads keep its pool below 16 words wait
+behind the reads, so the seeding functions of top_seed_throughput ask for
+seeds only.
+
+The pool checker (``dv/checkers/cm_pool_chk.sv``) adds assertions on the
+port and the seed takes: a second request of a function that has one open is
+answered within 16 cycles, no function has more than two open, every request
+is answered within 2,000 cycles not counting stalled cycles, a seed take is
+16 words or none, an OK answer is three beats that carry the first 12 of the
+16 words just taken, in order and none with a double error, and a stalled
+beat stays unchanged.
+
 DMA rings and MSI-X
 ===================
 

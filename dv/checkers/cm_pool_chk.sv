@@ -30,7 +30,23 @@ module cm_pool_chk (
     input logic [ 19:0] job_data,
     input logic [ 32:0] hrt_pool_claim,
     input logic [329:0] pool_hrt_level,
-    input logic [ 32:0] pool_dma_avail
+    input logic [ 32:0] pool_dma_avail,
+    input logic         seed_req_valid,
+    input logic         seed_req_ready,
+    input logic [  5:0] seed_req_instance,
+    input logic         seed_rsp_valid,
+    input logic         seed_rsp_ready,
+    input logic [  5:0] seed_rsp_instance,
+    input logic         seed_rsp_gen,
+    input logic [127:0] seed_rsp_data,
+    input logic         seed_rsp_last,
+    input logic [  1:0] seed_rsp_status,
+    input logic         seed_gnt_valid,
+    input logic         seed_gnt_ok,
+    input logic         seed_job_push,
+    input logic         seed_word_valid,
+    input logic [ 31:0] seed_word_data,
+    input logic         seed_word_bad
 );
 
   logic [329:0] level_prev;
@@ -146,6 +162,119 @@ module cm_pool_chk (
     else $error("pool %0d shown available to the ring with a held-read claim", f);
   end
 
+  // SEEDS
+  localparam int SEED_BOUND = 2000;
+
+  wire seed_accept = seed_req_valid && seed_req_ready;
+  wire seed_beat = seed_rsp_valid && seed_rsp_ready;
+  wire seed_answered = seed_beat && seed_rsp_last;
+  wire seed_stall = seed_rsp_valid && !seed_rsp_ready;
+
+  int seed_words_owed;
+  int seed_words_since;  // seed words since the last whole seed was answered
+  logic seed_bad_since;
+  logic [1:0] seed_beat_q;
+  logic [31:0] seed_recent[16];  // the last 16 seed words, oldest first
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_words_owed <= 0;
+      seed_words_since <= 0;
+      seed_bad_since <= 1'b0;
+      seed_beat_q <= 2'd0;
+    end else begin
+      seed_words_owed <= seed_words_owed + (seed_job_push ? 16 : 0) - seed_word_valid;
+      if (seed_beat) seed_beat_q <= seed_rsp_last ? 2'd0 : seed_beat_q + 2'd1;
+      if (seed_word_valid) begin
+        seed_words_since <= seed_words_since + 1;
+        seed_bad_since   <= seed_bad_since || seed_word_bad;
+        for (int i = 0; i < 15; i++) seed_recent[i] <= seed_recent[i+1];
+        seed_recent[15] <= seed_word_data;
+      end else if (seed_answered && seed_rsp_status == 2'd0 ||
+                   seed_answered && seed_words_since == 16 && seed_bad_since) begin
+        seed_words_since <= 0;
+        seed_bad_since   <= 1'b0;
+      end
+    end
+  end
+
+  a_seed_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_stall |=> seed_rsp_valid && $stable(
+      {seed_rsp_instance, seed_rsp_gen, seed_rsp_data, seed_rsp_last, seed_rsp_status}
+  ))
+  else $error("seed answer beat dropped or changed while waiting");
+
+  a_seed_sixteen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seed_gnt_valid |-> seed_job_push == seed_gnt_ok && (!seed_job_push || job_data[4:0] == 5'd16))
+  else $error("seed take not of 16 words or none");
+
+  a_seed_words_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_word_valid |-> seed_words_owed > 0)
+  else $error("seed word beyond its take");
+
+  a_seed_ok_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seed_beat && seed_rsp_status == 2'd0 |-> seed_rsp_last == (seed_beat_q == 2'd2))
+  else $error("OK seed answer not of three beats");
+
+  a_seed_refusal_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seed_beat && seed_rsp_status != 2'd0 |-> seed_rsp_last && seed_beat_q == 2'd0 &&
+      seed_rsp_data == '0)
+  else $error("seed answer %0d longer than one beat or with data", seed_rsp_status);
+
+  // An OK answer carries the first 12 of 16 words just taken, none bad, word
+  // 4k in bits 127:96 of beat k
+  a_seed_ok_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seed_beat && seed_rsp_status == 2'd0 && seed_beat_q == 2'd0 |->
+      seed_words_since == 16 && !seed_bad_since)
+  else $error("OK seed answer after %0d words of a take", seed_words_since);
+
+  a_seed_ok_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seed_beat && seed_rsp_status == 2'd0 |-> seed_rsp_data == {
+        seed_recent[4*seed_beat_q],
+        seed_recent[4*seed_beat_q+1],
+        seed_recent[4*seed_beat_q+2],
+        seed_recent[4*seed_beat_q+3]
+      })
+  else $error("seed beat %0d does not carry its pool words in order", seed_beat_q);
+
+  // Per function: a second request while one is open is refused at once, and
+  // an answer comes within the bound, less the cycles the port was stalled
+  for (genvar f = 0; f < 33; f++) begin : g_seed
+    int open_q;
+    int age_q;
+    wire accept_f = seed_accept && seed_req_instance == f;
+    wire answer_f = seed_answered && seed_rsp_instance == f;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_q <= 0;
+        age_q  <= 0;
+      end else begin
+        open_q <= open_q + accept_f - answer_f;
+        if (open_q + accept_f - answer_f == 0) age_q <= 0;
+        else if (!seed_stall) age_q <= age_q + 1;
+      end
+    end
+
+    a_seed_one_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accept_f && open_q != 0 |-> ##[1:16] answer_f)
+    else $error("function %0d holds a second seed request", f);
+
+    a_seed_open_max :
+    assert property (@(posedge clk) disable iff (!rst_n) open_q <= 2)
+    else $error("function %0d has %0d seed requests open", f, open_q);
+
+    a_seed_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) age_q <= SEED_BOUND)
+    else $error("seed request of function %0d open for %0d cycles", f, age_q);
+  end
+
   // LEVELS
   for (genvar f = 0; f < 33; f++) begin : g_func
     a_level_max :
@@ -192,5 +321,21 @@ bind cm_pool cm_pool_chk u_cm_pool_chk (
     .job_data           (job_data),
     .hrt_pool_claim     (hrt_pool_claim),
     .pool_hrt_level     (pool_hrt_level),
-    .pool_dma_avail     (pool_dma_avail)
+    .pool_dma_avail     (pool_dma_avail),
+    .seed_req_valid     (seed_req_valid),
+    .seed_req_ready     (seed_req_ready),
+    .seed_req_instance  (seed_req_instance),
+    .seed_rsp_valid     (seed_rsp_valid),
+    .seed_rsp_ready     (seed_rsp_ready),
+    .seed_rsp_instance  (seed_rsp_instance),
+    .seed_rsp_gen       (seed_rsp_gen),
+    .seed_rsp_data      (seed_rsp_data),
+    .seed_rsp_last      (seed_rsp_last),
+    .seed_rsp_status    (seed_rsp_status),
+    .seed_gnt_valid     (seed_gnt_valid),
+    .seed_gnt_ok        (seed_gnt_ok),
+    .seed_job_push      (seed_job_push),
+    .seed_word_valid    (seed_word_valid),
+    .seed_word_data     (seed_word_data),
+    .seed_word_bad      (seed_word_bad)
 );

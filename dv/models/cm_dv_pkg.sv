@@ -9,6 +9,7 @@ package cm_dv_pkg;
   `include "cm_noise_model.sv"
   `include "cm_host_agent.sv"
   `include "cm_ctrl_model.sv"
+  `include "cm_seed_agent.sv"
   `include "cm_xlat_agent.sv"
   `include "cm_guest_model.sv"
   `include "cm_ring_guest.sv"

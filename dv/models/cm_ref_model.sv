@@ -1,5 +1,13 @@
 typedef class cm_host_mem;
 typedef class cm_err_exp;
+typedef class cm_seed_req;
+
+// What a test knows of the sources while it sends seed requests
+typedef enum int {
+  SEED_HEALTH_ANY,  // states may change, so UNHEALTHY is possible
+  SEED_HEALTH_UP,  // a source stays HEALTHY
+  SEED_HEALTH_DOWN  // no source is HEALTHY
+} seed_health_e;
 
 class cm_expect;
   cm_req            req;
@@ -109,6 +117,13 @@ class cm_ref_model;
   bit pools_empty;
   cm_expect window_log[$];
 
+  // SEEDS
+  seed_health_e seed_health = SEED_HEALTH_ANY;
+  bit seed_held[CM_NFUNC];
+  bit seed_ded[CM_NFUNC];  // the test puts double errors where a seed may take them
+  int seeds_ok[CM_NFUNC];  // FN_SEEDS
+  int seed_takes[CM_NFUNC];  // 16 words each in FN_WORDS
+
   function new();
     reset();
   endfunction
@@ -128,6 +143,10 @@ class cm_ref_model;
       ring_fed[f]     = 0;
       ded_expected[f] = 0;
       zero_last_go[f] = 0;
+      seed_held[f]    = 0;
+      seed_ded[f]     = 0;
+      seeds_ok[f]     = 0;
+      seed_takes[f]   = 0;
     end
     pool_zero    = 0;
     zero_gos     = 0;
@@ -162,6 +181,8 @@ class cm_ref_model;
     window_cpls[f]  = 0;
     busy_cpls[f]    = 0;
     words_seen[f]   = 0;
+    seeds_ok[f]     = 0;
+    seed_takes[f]   = 0;
     if (f != 0) return;
     for (int g = 1; g < CM_NFUNC; g++) flr_begin(g);
     for (int g = 0; g < CM_NFUNC; g++) begin
@@ -231,7 +252,7 @@ class cm_ref_model;
 
   // MAP
   function bit mapped(int f, bit [15:0] off);
-    if (off <= CM_FN_MSGS) return 1;
+    if (off <= CM_FN_SEEDS) return 1;
     if (off >= CM_RING_BASE_LO && off <= CM_RING_SHUTDOWNS) return f != 0;
     if (off >= 16'h1000 && off < 16'h2000) return 1;
     if (off >= 16'h2000 && off < 16'h2020) return 1;
@@ -315,8 +336,9 @@ class cm_ref_model;
       CM_FN_READS: value = window_cpls[f];
       CM_FN_BUSY: value = busy_cpls[f];
       CM_FN_WORDS:
-      if (ring_fed[f]) hit = 0;
-      else value = words_seen[f];
+      if (ring_fed[f] || seed_ded[f]) hit = 0;
+      else value = words_seen[f] + CM_SEED_TAKE_WORDS * seed_takes[f];
+      CM_FN_SEEDS: value = seeds_ok[f];
       CM_FN_HELD: value = 0;
       default: hit = 0;
     endcase
@@ -492,6 +514,54 @@ class cm_ref_model;
         reg_expect(r.func, off + 16'(4 * w), e.reg_mask[w], e.reg_value[w], e.reg_max[w]);
     end
     return e;
+  endfunction
+
+  // SEED REQUESTS
+  // A request is judged as the specification's rules give it, in their order.
+  // Next to an FLR edge either side's answer is right.
+  function void seed_accept(cm_seed_req r);
+    int f = r.func;
+    bit gone = f >= CM_NFUNC || !exists(f) || in_flr[f];
+    r.flr_mark = f < CM_NFUNC ? flr_starts[f] : 0;
+    if (gone) begin
+      r.reset_allowed = 1;
+      if (f >= CM_NFUNC || !exists(f) || !flr_either[f]) return;
+    end
+    if (seed_held[f]) begin
+      r.empty_allowed = 1;
+      return;
+    end
+    if (seed_health != SEED_HEALTH_UP) begin
+      r.unhealthy_allowed = 1;
+      if (seed_health == SEED_HEALTH_DOWN) return;
+    end
+    r.held = 1;
+    r.ok_allowed = 1;
+    r.empty_allowed = 1;
+    seed_held[f] = 1;
+  endfunction
+
+  // Returns what is wrong with the answer, or nothing
+  function string seed_answer(cm_seed_req r, longint latency);
+    int f = r.func;
+    if (r.held) seed_held[f] = 0;
+    case (r.status)
+      CM_SEED_OK: if (!r.ok_allowed) return "answered OK";
+      CM_SEED_EMPTY: begin
+        if (!r.empty_allowed) return "answered EMPTY";
+        if (r.held && latency < CM_SEED_DEADLINE && !seed_ded[f])
+          return $sformatf("EMPTY after %0d cycles, before the deadline", latency);
+      end
+      CM_SEED_UNHEALTHY: if (!r.unhealthy_allowed) return "answered UNHEALTHY";
+      default: begin
+        if (!r.reset_allowed && !(r.held && flr_starts[f] != r.flr_mark)) return "answered RESET";
+      end
+    endcase
+    if (r.status == CM_SEED_OK && !in_flr[f]) begin
+      seeds_ok[f]++;
+      seed_takes[f]++;
+    end
+    return "";
   endfunction
 
   // A window completion left on TX. Counters of a function in FLR stay at reset.

@@ -14,6 +14,11 @@ APT_CUTOFF = 810
 DIGEST_WORDS = 8
 WORD_BYTES = 4
 
+# Seed port ("Seeds" in the pool manager section): a take of 16 words, of
+# which the first 12 are the seed
+SEED_TAKE_WORDS = 16
+SEED_WORDS = 12
+
 
 def check_health_include():
     """The generated include must hold the cutoffs the specification states."""
@@ -140,24 +145,24 @@ class Expectations:
 
 
 def read_completions(path):
-    """Return {(epoch, func): [(first_cycle, [words], ring)]} in arrival order, and the counts.
+    """Return {(epoch, func): [(first_cycle, [words], kind)]} in arrival order, and the counts.
 
-    A line ending in "ring" is a ring entry written to host memory.
+    The kind is the last word of a line: "ring" for a ring entry written to
+    host memory, "seed" for a seed given on the seed port, and a window
+    completion otherwise.
     """
     streams = defaultdict(list)
-    count = 0
-    entries = 0
+    counts = defaultdict(int)
     for line in Path(path).read_text().splitlines():
         fields = line.split()
         if not fields or fields[0] != "E":
             continue
-        ring = len(fields) > 8 and fields[8] == "ring"
-        count += not ring
-        entries += ring
+        kind = fields[8] if len(fields) > 8 else "window"
+        counts[kind] += 1
         data = bytes.fromhex(fields[7]) if fields[7] != "-" else b""
         words = [data[i:i + WORD_BYTES] for i in range(0, len(data), WORD_BYTES)]
-        streams[(int(fields[1]), int(fields[2]))].append((int(fields[4]), words, ring))
-    return streams, count, entries
+        streams[(int(fields[1]), int(fields[2]))].append((int(fields[4]), words, kind))
+    return streams, counts
 
 
 class Checker:
@@ -309,17 +314,23 @@ class Checker:
         return []
 
     def follow_ring(self, epoch, func, chunks):
-        """Follow a function whose words also leave in ring entries.
+        """Follow a function whose words also leave in ring entries or seeds.
 
-        Ring entries and window completions need not reach the host in pool
-        order, so a chunk may start anywhere in a digest. Inside a chunk the
-        words follow the pool, and no digest word may be delivered twice.
-        Digests with all eight words delivered count as blocks. With no
-        window data beside them, every entry must be exactly two digests.
+        Ring entries, seeds and window completions need not reach their
+        destination in pool order, so a chunk may start anywhere in a digest.
+        Inside a chunk the words follow the pool, and no digest word may be
+        delivered twice. Digests with all eight words delivered count as
+        blocks. With no window data beside them, every entry must be exactly
+        two digests, and every seed the first 12 words of two digests.
+
+        A seed takes 16 words and delivers the first 12, so the 4 words after
+        it are marked used and may reach no one.
         """
-        aligned = not any(words and not ring for _, words, ring in chunks)
-        for number, (_, words, ring) in enumerate(chunks):
-            where = f"epoch {epoch} function {func} {'entry' if ring else 'completion'} {number}"
+        aligned = not any(words and kind == "window" for _, words, kind in chunks)
+        for number, (_, words, kind) in enumerate(chunks):
+            ring = kind == "ring"
+            seed = kind == "seed"
+            where = f"epoch {epoch} function {func} {'completion' if kind == 'window' else kind} {number}"
             digest = None
             position = 0
             for offset, word in enumerate(words):
@@ -343,8 +354,8 @@ class Checker:
                         break
                     digest, position = max(
                         choices, key=lambda c: self.agreement(c[0], c[1], words[offset:]))
-                    if ring and aligned and position != 0:
-                        self.problems.append(f"{where}: entry starts at word {position} of a "
+                    if (ring or seed) and aligned and position != 0 and offset == 0:
+                        self.problems.append(f"{where}: {kind} starts at word {position} of a "
                                              "digest")
                     if digest not in self.used:
                         self.begin(where, digest)
@@ -357,6 +368,19 @@ class Checker:
                     self.finish(digest, func)
             if ring and aligned and position != DIGEST_WORDS:
                 self.problems.append(f"{where}: entry ends inside a digest")
+            if seed and len(words) != SEED_WORDS:
+                self.problems.append(f"{where}: seed of {len(words)} words")
+            if seed and aligned and digest is not None and position != SEED_WORDS - DIGEST_WORDS:
+                self.problems.append(f"{where}: seed ends at word {position} of a digest, not "
+                                     f"{SEED_WORDS - DIGEST_WORDS}")
+            if seed and digest is not None:
+                for discarded in range(position, min(DIGEST_WORDS, position + SEED_TAKE_WORDS
+                                                     - SEED_WORDS)):
+                    if (digest, discarded) in self.word_used:
+                        self.problems.append(f"{where}: word {discarded} of its last digest, "
+                                             f"which the seed discards, delivered at "
+                                             f"{self.word_used[(digest, discarded)]}")
+                    self.word_used[(digest, discarded)] = f"{where} (discarded)"
 
     def expectation_lines(self):
         for fields in self.expect.lines:
@@ -417,9 +441,10 @@ def main():
     index = WindowIndex(read_windows(args.windows))
     checker = Checker(index, Expectations(args.expect))
     checker.problems += check_health_include()
-    completions, count, entries = read_completions(args.entropy)
+    completions, counts = read_completions(args.entropy)
+    count, entries, seeds = counts["window"], counts["ring"], counts["seed"]
     for (epoch, func), stream in sorted(completions.items()):
-        if any(ring for _, _, ring in stream):
+        if any(kind != "window" for _, _, kind in stream):
             checker.follow_ring(epoch, func, stream)
             continue
         open_digest = checker.follow(epoch, func, stream)
@@ -430,7 +455,7 @@ def main():
     faulty = sum(1 for w in index.digests.values() if w[3] and w[4])
     print(f"check_entropy: {index.logged} windows logged ({index.injected} with injected faults, "
           f"{faulty} failing a health test), {count} window completions, {entries} ring entries, "
-          f"{checker.blocks} blocks "
+          f"{seeds} seeds, {checker.blocks} blocks "
           f"matched ({checker.unaligned} off the aligned grid), {checker.partial} streams end "
           "inside a block")
     if checker.per_func:

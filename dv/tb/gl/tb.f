@@ -1,3 +1,4 @@
++define+CM_NETLIST
 +incdir+../../../rtl/include
 +incdir+../../models
 +incdir+../top

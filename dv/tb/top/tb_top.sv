@@ -7,6 +7,8 @@ module tb_top;
   cm_ctrl_model  ctrl;
   cm_noise_model noise;
   cm_guest       guest       [CM_NFUNC];
+  cm_seed_agent  seeds;
+  bit            seeds_on;
   string         test_name;
   longint        max_cycles;
   int            test_errors;
@@ -79,6 +81,7 @@ module tb_top;
       guest[f].reg_read(CM_FN_WORDS, 2, r);
       guest[f].reg_read(CM_FN_READS, 2, r);
       guest[f].reg_read(CM_FN_HELD, 1, r);
+      if (seeds_on) guest[f].reg_read(CM_FN_SEEDS, 1, r);
     end
     guest[0].reg_read(CM_HRT_BUSY, 2, r);
     guest[0].reg_read(CM_GLB_ERR_SENT, 2, r);
@@ -441,6 +444,7 @@ module tb_top;
   endtask
 
   `include "perf_tests.svh"
+  `include "seed_tests.svh"
 
   // MAIN
   initial begin
@@ -457,6 +461,7 @@ module tb_top;
     ctrl = new(vif, ref_model, "entropy.log");
     noise = new(vif, "windows.log");
     for (int f = 0; f < CM_NFUNC; f++) guest[f] = new(ctrl, f);
+    seeds = new(vif, ref_model, ctrl);
     set_sideband(1, CM_NVF, 16'h0100, 16'h0001, 16'h0001);
     $display("test %s", test_name);
 
@@ -475,9 +480,23 @@ module tb_top;
       "throughput": test_throughput();
       "fairness": test_fairness();
       "idle_release": test_idle_release();
+      "seed_basic": test_seed_basic();
+      "seed_bound": test_seed_bound();
+      "seed_failed": test_seed_failed();
+      "seed_wanted": test_seed_wanted();
+      "seed_ring": test_seed_ring();
+      "seed_flr": test_seed_flr();
+      "seed_second": test_seed_second();
+      "seed_ded": test_seed_ded();
+      "seed_throughput": test_seed_throughput();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
+    if (seeds_on) begin
+      seeds.final_checks();
+      seeds.summary();
+      test_errors += seeds.errors;
+    end
     ctrl.final_checks();
     noise.close();
     $display("summary: test %s, %0d cycles, %0d windows logged, %0d guest requests", test_name,

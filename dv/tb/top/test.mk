@@ -105,3 +105,67 @@ top_idle_release.top := tb_top
 top_idle_release.seed := 33
 top_idle_release.args := +TEST=idle_release +MAX_CYCLES=70000
 top_idle_release.post := $(TB_TOP_CHECK) --min-blocks 1
+
+# SEED PORT
+TESTS += top_seed_basic
+top_seed_basic.files := $(TB_TOP_FILES)
+top_seed_basic.top := tb_top
+top_seed_basic.seed := 41
+top_seed_basic.args := +TEST=seed_basic +SEEDS=8 +MAX_CYCLES=120000
+top_seed_basic.post := $(TB_TOP_CHECK) --min-blocks 8
+
+TESTS += top_seed_bound
+top_seed_bound.files := $(TB_TOP_FILES)
+top_seed_bound.top := tb_top
+top_seed_bound.seed := 42
+top_seed_bound.args := +TEST=seed_bound +MAX_CYCLES=120000
+top_seed_bound.post := $(TB_TOP_CHECK) --min-blocks 33
+
+TESTS += top_seed_failed
+top_seed_failed.files := $(TB_TOP_FILES)
+top_seed_failed.top := tb_top
+top_seed_failed.seed := 43
+top_seed_failed.args := +TEST=seed_failed +MAX_CYCLES=60000
+top_seed_failed.post := $(TB_TOP_CHECK) --expect-none
+
+TESTS += top_seed_wanted
+top_seed_wanted.files := $(TB_TOP_FILES)
+top_seed_wanted.top := tb_top
+top_seed_wanted.seed := 44
+top_seed_wanted.args := +TEST=seed_wanted +MAX_CYCLES=300000
+top_seed_wanted.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_seed_ring
+top_seed_ring.files := $(TB_TOP_FILES)
+top_seed_ring.top := tb_top
+top_seed_ring.seed := 45
+top_seed_ring.args := +TEST=seed_ring +MAX_CYCLES=120000
+top_seed_ring.post := $(TB_TOP_CHECK) --min-blocks 20
+
+TESTS += top_seed_flr
+top_seed_flr.files := $(TB_TOP_FILES)
+top_seed_flr.top := tb_top
+top_seed_flr.seed := 46
+top_seed_flr.args := +TEST=seed_flr +MAX_CYCLES=200000
+top_seed_flr.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_seed_second
+top_seed_second.files := $(TB_TOP_FILES)
+top_seed_second.top := tb_top
+top_seed_second.seed := 47
+top_seed_second.args := +TEST=seed_second +MAX_CYCLES=200000
+top_seed_second.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_seed_ded
+top_seed_ded.files := $(TB_TOP_FILES)
+top_seed_ded.top := tb_top
+top_seed_ded.seed := 48
+top_seed_ded.args := +TEST=seed_ded +MAX_CYCLES=60000
+top_seed_ded.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_seed_throughput
+top_seed_throughput.files := $(TB_TOP_FILES)
+top_seed_throughput.top := tb_top
+top_seed_throughput.seed := 49
+top_seed_throughput.args := +TEST=seed_throughput +MAX_CYCLES=230000
+top_seed_throughput.post := $(TB_TOP_CHECK) --min-blocks 1

@@ -1,0 +1,217 @@
+// One seed request as the engine side sends it, and the answer it got
+class cm_seed_req;
+  int               func;
+  bit               gen;
+  int               epoch;
+  longint           accepted = -1;  // cycle the port took it
+  bit               dropped;  // lost to rst_n before or after it was taken
+
+  // Set by the reference model when the request is taken
+  bit               held;  // the design must hold it, not refuse it at once
+  bit               ok_allowed;
+  bit               empty_allowed;
+  bit               unhealthy_allowed;
+  bit               reset_allowed;
+  int               flr_mark;
+
+  // Answer
+  bit               done;
+  bit        [ 1:0] status;
+  longint           answered;  // cycle of the last beat
+  bit        [31:0] words      [$];  // pool words of an OK answer, in pool order
+
+  function string describe();
+    return $sformatf("seed request of function %0d gen %0d taken at %0d", func, gen, accepted);
+  endfunction
+endclass
+
+// Engine side of the seed port: sends requests, takes answers and logs the seeds
+class cm_seed_agent;
+  virtual cm_top_if vif;
+  cm_ref_model ref_model;
+  cm_ctrl_model ctrl;
+
+  // SETTINGS
+  int ready_pct = 100;  // chance of seed_rsp_ready per cycle
+  int latency_bound = 2000;
+  int immediate_bound = 16;  // cycles for an answer the design gives at once
+
+  // STATE
+  bit gen[64];
+  cm_seed_req pending[$];
+  cm_seed_req open[$];
+  cm_seed_req answered[$];
+  cm_seed_req current;  // answer whose beats are arriving
+  int beat_count;
+
+  // RESULTS
+  int errors;
+  int requests;
+  int status_count[4];
+  longint latency_max[4];
+  longint held_latency_max;
+
+  function new(virtual cm_top_if vif, cm_ref_model ref_model, cm_ctrl_model ctrl);
+    this.vif = vif;
+    this.ref_model = ref_model;
+    this.ctrl = ctrl;
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $error("[%0d] seed port: %s", vif.cycle, message);
+  endfunction
+
+  // A request flips its function's generation bit, as the engine does
+  function cm_seed_req request(int f);
+    cm_seed_req r = new();
+    r.func = f;
+    gen[f] = !gen[f];
+    r.gen = gen[f];
+    pending.push_back(r);
+    requests++;
+    return r;
+  endfunction
+
+  task wait_answer(cm_seed_req r, int timeout);
+    longint start = vif.cycle;
+    while (!r.done && !r.dropped && vif.cycle < start + timeout) @(posedge vif.clk);
+    if (!r.done && !r.dropped) fail($sformatf("no answer within %0d cycles for %s", timeout,
+                                              r.describe()));
+  endtask
+
+  function bit idle();
+    return pending.size() == 0 && open.size() == 0 && current == null;
+  endfunction
+
+  task run();
+    fork
+      request_loop();
+      answer_loop();
+    join_none
+  endtask
+
+  // REQUESTS
+  task request_loop();
+    vif.seed_req_valid <= 1'b0;
+    forever begin
+      cm_seed_req r;
+      @(posedge vif.clk);
+      if (!vif.rst_n || pending.size() == 0) continue;
+      r = pending.pop_front();
+      vif.seed_req_valid    <= 1'b1;
+      vif.seed_req_instance <= 6'(r.func);
+      vif.seed_req_gen      <= r.gen;
+      do @(posedge vif.clk); while (!(vif.rst_n && vif.seed_req_ready) && vif.rst_n);
+      vif.seed_req_valid <= 1'b0;
+      if (!vif.rst_n) begin
+        r.dropped = 1;
+        continue;
+      end
+      r.accepted = vif.cycle;
+      r.epoch = ctrl.epoch;
+      ref_model.seed_accept(r);
+      open.push_back(r);
+    end
+  endtask
+
+  // ANSWERS
+  task answer_loop();
+    forever begin
+      bit ready_seen;
+      @(posedge vif.clk);
+      ready_seen = vif.seed_rsp_ready;
+      vif.seed_rsp_ready <= $urandom_range(99) < ready_pct;
+      if (!vif.rst_n) begin
+        foreach (open[i]) open[i].dropped = 1;
+        open.delete();
+        pending.delete();
+        current = null;
+        continue;
+      end
+      if (vif.seed_rsp_valid && ready_seen) take_beat();
+    end
+  endtask
+
+  function void take_beat();
+    bit [127:0] data = vif.seed_rsp_data;
+    bit [1:0] status = vif.seed_rsp_status;
+    if (current == null) begin
+      int found = -1;
+      foreach (open[i]) begin
+        if (found < 0 && open[i].func == vif.seed_rsp_instance && open[i].gen == vif.seed_rsp_gen)
+          found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("answer for function %0d gen %0d with no such request open",
+                       vif.seed_rsp_instance, vif.seed_rsp_gen));
+        return;
+      end
+      current = open[found];
+      open.delete(found);
+      current.status = status;
+      beat_count = 0;
+    end else if (vif.seed_rsp_instance != current.func || vif.seed_rsp_gen != current.gen ||
+                 status != current.status) begin
+      fail($sformatf("beat %0d of the answer to %s changed its instance, gen or status",
+                     beat_count, current.describe()));
+    end
+
+    // Beat k holds pool words 4k to 4k+3, the first in bits 127:96
+    if (status == CM_SEED_OK) begin
+      for (int j = 0; j < 4; j++) current.words.push_back(data[127-32*j-:32]);
+    end else if (data != 0) begin
+      fail($sformatf("answer %0d to %s carries data %h", status, current.describe(), data));
+    end
+    beat_count++;
+
+    if (status == CM_SEED_OK && vif.seed_rsp_last != (beat_count == 3))
+      fail($sformatf("OK answer to %s: last %0d on beat %0d", current.describe(),
+                     vif.seed_rsp_last, beat_count));
+    if (status != CM_SEED_OK && !vif.seed_rsp_last)
+      fail($sformatf("answer %0d to %s longer than one beat", status, current.describe()));
+    if (vif.seed_rsp_last || beat_count == 3) finish(current);
+  endfunction
+
+  function void finish(cm_seed_req r);
+    longint latency;
+    string problem;
+    current = null;
+    r.done = 1;
+    r.answered = vif.cycle;
+    latency = r.answered - r.accepted;
+    status_count[r.status]++;
+    if (latency > latency_max[r.status]) latency_max[r.status] = latency;
+    if (r.held && latency > held_latency_max) held_latency_max = latency;
+    if (ready_pct == 100 && latency > latency_bound)
+      fail($sformatf("%s answered %0d cycles later", r.describe(), latency));
+    if (!r.held && latency > immediate_bound)
+      fail($sformatf("%s refused %0d cycles later", r.describe(), latency));
+    problem = ref_model.seed_answer(r, latency);
+    if (problem != "") fail($sformatf("%s: %s", r.describe(), problem));
+    if (r.status == CM_SEED_OK) log_seed(r);
+    answered.push_back(r);
+  endfunction
+
+  // The seed goes into the delivered-block log, bytes of each word in the
+  // order the completions use
+  function void log_seed(cm_seed_req r);
+    string hex = "";
+    foreach (r.words[i]) for (int b = 0; b < 4; b++) hex = {hex, $sformatf("%02h", r.words[i][8*b+:8])};
+    $fdisplay(ctrl.entropy_fd, "E %0d %0d %0d %0d %0d %h %s seed", r.epoch, r.func, r.accepted,
+              r.answered, r.words.size(), 4 * r.words.size(), hex);
+  endfunction
+
+  function void final_checks();
+    foreach (open[i]) fail($sformatf("no answer for %s", open[i].describe()));
+    if (current != null) fail($sformatf("answer to %s cut short", current.describe()));
+  endfunction
+
+  function void summary();
+    $display(
+        "seed port: %0d requests, %0d OK, %0d EMPTY, %0d UNHEALTHY, %0d RESET; slowest OK %0d, EMPTY %0d, held request %0d cycles; %0d mismatches",
+        requests, status_count[CM_SEED_OK], status_count[CM_SEED_EMPTY],
+        status_count[CM_SEED_UNHEALTHY], status_count[CM_SEED_RESET], latency_max[CM_SEED_OK],
+        latency_max[CM_SEED_EMPTY], held_latency_max, errors);
+  endfunction
+endclass
