@@ -515,7 +515,7 @@
     ref_model.seed_health = SEED_HEALTH_ANY;
     start = vif.cycle - 1;
     stop  = start + window;
-    for (int f = 0; f < CM_NFUNC - seed_vfs.size(); f++) start_reading(f);
+    for (int f = 0; f < CM_NFUNC - $size(seed_vfs); f++) start_reading(f);
     foreach (seed_vfs[i]) begin
       fork
         automatic int g = seed_vfs[i];
