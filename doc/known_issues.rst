@@ -140,6 +140,20 @@ Weaknesses
   the tightest unit layouts meet WC setup by about 20 ps.
 - The gate-level run binds no checkers, because the flat netlist keeps no
   internal nets. The reference model and the entropy check judge it.
+- A seed waits behind the held reads of its function. A function whose
+  guest always keeps a held read waiting holds its pool below 16 words, and
+  its seeds are answered EMPTY at the deadline. ``top_seed_throughput``
+  therefore asks for seeds only on VFs that do not read.
+- Every seed discards 4 of the 16 words it takes. With two VFs asking for
+  seeds beside 31 reading functions the output is 0.956 bits per cycle
+  (``make test-top_seed_throughput``), against 0.973 without seeds, and more
+  seed traffic takes it below 0.95.
+- Seeds are served one at a time. Once the words are in the pools, 33 seeds
+  asked for at once were all answered within 951 cycles
+  (``make test-top_seed_bound``).
+- The gate-level runs compile the top-level bench with ``CM_NETLIST``
+  defined, which leaves out the pool SRAM fault of ``top_seed_ded``, so that
+  test cannot run on a netlist.
 - Mutants M16 and M25, reset values that no output can observe, are waived.
   M24, which changes the page of a whole-function sweep that matches on no
   page bit, was proved equivalent with ``dv/mutants/prove.sh M24``, which
