@@ -8,6 +8,7 @@ module tb_pool;
   localparam logic [15:0] FN_LEVEL = 16'h0004;
   localparam logic [15:0] FN_DED = 16'h0008;
   localparam logic [15:0] FN_WORDS = 16'h000C;
+  localparam logic [15:0] FN_SEEDS = 16'h0024;
   localparam logic [15:0] POOL_ZERO = 16'h4600;
   localparam logic [15:0] POOL_SEC = 16'h4604;
   localparam logic [15:0] POOL_DED = 16'h4608;
@@ -933,6 +934,224 @@ module tb_pool;
     end
   endtask
 
+  // SEED PORT
+  // Words of a granted seed take leave the word model in pool order, and the
+  // answer must carry the first 12 of them, word 4k in bits 127:96 of beat k.
+  localparam int SEED_DEADLINE = 1536;
+  localparam logic [1:0] SEED_OK = 2'd0;
+  localparam logic [1:0] SEED_EMPTY = 2'd1;
+  localparam logic [1:0] SEED_UNHEALTHY = 2'd2;
+  localparam logic [1:0] SEED_RESET = 2'd3;
+
+  int unsigned seed_taken[$];  // words of the take in flight
+  bit seed_take_bad;
+  int seed_takes[NFUNC];
+  int seeds_ok[NFUNC];
+  bit seed_gen[64];
+  int seed_beats;
+
+  // Answers by function and generation bit
+  bit seed_seen[int];
+  bit [1:0] seed_status[int];
+  longint seed_cycle[int];
+
+  always @(posedge clk) begin
+    if (rst_n && model_on && dut.seed_gnt_valid && dut.seed_gnt_ok) begin
+      automatic int f = dut.seed_take_func;
+      checks++;
+      if (pool_q[f].size() < 16 || zeroizing[f])
+        fail($sformatf("seed granted on pool %0d with level %0d", f, pool_q[f].size()));
+      seed_taken.delete();
+      seed_take_bad = 0;
+      for (int i = 0; i < 16 && pool_q[f].size() > 0; i++) begin
+        automatic int unsigned w = pool_q[f].pop_front();
+        automatic int at = -1;
+        foreach (bad_words[j]) if (bad_words[j] == w) at = j;
+        if (at >= 0) begin
+          seed_take_bad = 1;
+          bad_words.delete(at);
+        end
+        seed_taken.push_back(w);
+      end
+      seed_takes[f]++;
+      granted_to[f] += 16;
+    end
+  end
+
+  // Answer beats, checked against the words of the last take
+  always @(posedge clk) begin
+    if (rst_n && model_on && seed_rsp_valid && seed_rsp_ready) begin
+      seed_beats++;
+      if (seed_rsp_status == SEED_OK) begin
+        for (int j = 0; j < 4; j++) begin
+          automatic int unsigned want = seed_taken.size() > 4 * (seed_beats - 1) + j ?
+              seed_taken[4*(seed_beats-1)+j] : 0;
+          checks++;
+          if (seed_rsp_data[127-32*j-:32] !== want)
+            fail($sformatf("seed beat %0d word %0d is %h, pool word %h", seed_beats - 1, j,
+                           seed_rsp_data[127-32*j-:32], want));
+        end
+      end
+      if (seed_rsp_last) begin
+        automatic int key = 2 * seed_rsp_instance + seed_rsp_gen;
+        checks++;
+        if (seed_rsp_status == SEED_OK && seed_beats != 3)
+          fail($sformatf("OK seed answer of %0d beats", seed_beats));
+        if (seed_rsp_status != SEED_OK && (seed_beats != 1 || seed_rsp_data != 0))
+          fail($sformatf("seed answer %0d of %0d beats, data %h", seed_rsp_status, seed_beats,
+                         seed_rsp_data));
+        if (seed_rsp_status == SEED_OK && seed_take_bad) fail("OK seed over a double error");
+        if (seed_rsp_status == SEED_OK) seeds_ok[seed_rsp_instance]++;
+        seed_seen[key] = 1;
+        seed_status[key] = seed_rsp_status;
+        seed_cycle[key] = cycle;
+        seed_beats = 0;
+      end
+    end
+  end
+
+  // Sends one request, with the generation bit flipped, and returns its answer
+  semaphore seed_lock = new(1);
+
+  task automatic seed_request(int f, int timeout, output bit [1:0] status,
+                              output longint latency);
+    longint taken;
+    int key;
+    seed_lock.get();
+    @(negedge clk);
+    seed_gen[f] = !seed_gen[f];
+    key = 2 * f + seed_gen[f];
+    seed_seen[key] = 0;
+    seed_req_valid = 1;
+    seed_req_instance = f;
+    seed_req_gen = seed_gen[f];
+    do @(posedge clk); while (!seed_req_ready);
+    taken = cycle;
+    @(negedge clk);
+    seed_req_valid = 0;
+    seed_lock.put();
+    while (!seed_seen[key] && cycle < taken + timeout) @(posedge clk);
+    checks++;
+    if (!seed_seen[key])
+      fail($sformatf("seed request of pool %0d not answered in %0d cycles", f, timeout));
+    status  = seed_status[key];
+    latency = seed_cycle[key] - taken;
+  endtask
+
+  task automatic expect_seed(int f, bit [1:0] want, int low, int high, string what);
+    bit [1:0] status;
+    longint latency;
+    seed_request(f, 2200, status, latency);
+    checks++;
+    if (status != want || latency < low || latency > high)
+      fail($sformatf("%s: pool %0d answered %0d after %0d cycles, expected %0d in %0d to %0d",
+                     what, f, status, latency, want, low, high));
+    else $display("seed: %s: answer %0d after %0d cycles", what, status, latency);
+  endtask
+
+  task automatic test_seed();
+    bit [1:0] status;
+    longint latency;
+    int f;
+
+    // A seed draws refill to an idle pool and takes the first 16 words
+    source_on = 1;
+    expect_seed(3, SEED_OK, 1, 1500, "seed on an idle pool");
+    expect_seed(3, SEED_OK, 1, 1500, "second seed of the pool");
+    source_on = 0;
+
+    // Held-read claim: no seed while it is up
+    f = 6;
+    hrt_pool_wait[f] = 1;
+    source_on = 1;
+    wait_level(f, 24, 20000);
+    source_on = 0;
+    hrt_pool_wait[f] = 0;
+    repeat (50) @(posedge clk);
+    claim_extra[f] = 1;
+    fork
+      expect_seed(f, SEED_OK, 400, 1500, "seed behind a held-read claim");
+      begin
+        repeat (400) @(posedge clk);
+        claim_extra[f] = 0;
+      end
+    join
+
+    // A second request while one is held is EMPTY at once, and the held one
+    // is EMPTY at its deadline with no refill
+    f = 7;
+    fork
+      expect_seed(f, SEED_EMPTY, SEED_DEADLINE, 1600, "held request with no refill");
+      begin
+        repeat (20) @(posedge clk);
+        expect_seed(f, SEED_EMPTY, 1, 10, "second request while one is held");
+      end
+    join
+
+    // The seed-wanted flag left by the EMPTY fills the pool to 16 words and
+    // no further
+    source_on = 1;
+    wait_level(f, 16, 20000);
+    repeat (2000) @(posedge clk);
+    source_on = 0;
+    repeat (50) @(posedge clk);
+    checks++;
+    if (pool_q[f].size() > 32)
+      fail($sformatf("pool %0d filled to %0d words by its seed-wanted flag", f, pool_q[f].size()));
+    expect_seed(f, SEED_OK, 1, 40, "retry on a pool the flag filled");
+
+    // FLR of a waiting request, and a request during the FLR. A held-read
+    // claim keeps the request waiting, whatever digests are still on their way.
+    f = 9;
+    claim_extra[f] = 1;
+    fork
+      expect_seed(f, SEED_RESET, 100, 120, "waiting request at an FLR");
+      begin
+        repeat (100) @(posedge clk);
+        ctl_flr_busy[f] = 1;
+        zeroizing[f] = 1;
+        pool_q[f].delete();
+        seeds_ok[f] = 0;
+        seed_takes[f] = 0;
+        granted_to[f] = 0;
+      end
+    join
+    claim_extra[f] = 0;
+    expect_seed(f, SEED_RESET, 1, 10, "request during an FLR");
+    while (!pool_flr_done[f]) @(posedge clk);
+    ctl_flr_busy[f] = 0;
+    zeroizing[f] = 0;
+    write_addr[f] = 0;
+    repeat (5) @(posedge clk);
+
+    // A double error in the take fails the seed and delivers nothing
+    f = 11;
+    hrt_pool_wait[f] = 1;
+    source_on = 1;
+    wait_level(f, 24, 20000);
+    source_on = 0;
+    hrt_pool_wait[f] = 0;
+    repeat (50) @(posedge clk);
+    corrupt(f, 5, 2);
+    expect_seed(f, SEED_EMPTY, 1, 100, "seed over a double error");
+    checks++;
+    if (ded_seen[f] != 1) fail($sformatf("double error in a seed reported %0d times", ded_seen[f]));
+    if (bad_words.size() != 0) fail("double-error word of the seed never read");
+
+    // No healthy source
+    sfe_src_state = 8'hFE;
+    expect_seed(12, SEED_UNHEALTHY, 1, 10, "request with no healthy source");
+    sfe_src_state = 8'h55;
+    expect_seed(40, SEED_RESET, 1, 10, "instance above 32");
+
+    repeat (20) @(posedge clk);
+    foreach (seed_takes[g]) begin
+      if (seed_takes[g] == 0) continue;
+      reg_expect(g, FN_SEEDS, seeds_ok[g], "FN_SEEDS");
+      reg_expect(g, FN_WORDS, granted_to[g], "FN_WORDS");
+    end
+  endtask
+
   // RING TAKE AGAINST A HELD-READ CLAIM
   // A modelled tracker decides to serve a 15-word read at every offset from
   // three cycles before to six cycles after a ring request, on the level it
@@ -1191,6 +1410,7 @@ module tb_pool;
       "flr_pair": test_flr_pair();
       "ring_race": test_ring_race();
       "reset": test_reset();
+      "seed": test_seed();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);

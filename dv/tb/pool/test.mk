@@ -1,4 +1,4 @@
-POOL_TESTS := drr cap_b2b wait_refill zero_race ecc starve lapse ring_cap flr_pair ring_race reset
+POOL_TESTS := drr cap_b2b wait_refill zero_race ecc starve lapse ring_cap flr_pair ring_race reset seed
 
 TESTS += $(addprefix pool_,$(POOL_TESTS))
 
