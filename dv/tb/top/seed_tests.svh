@@ -1,7 +1,11 @@
   // SEED PORT
   `include "paths.svh"
 
+  // The agent is made only for the seed tests, because a new object draws on
+  // the random stream of the thread that makes it, and the other tests keep
+  // their streams
   task automatic start_seeds();
+    seeds = new(vif, ref_model, ctrl);
     seeds_on = 1;
     seeds.run();
   endtask

@@ -461,7 +461,6 @@ module tb_top;
     ctrl = new(vif, ref_model, "entropy.log");
     noise = new(vif, "windows.log");
     for (int f = 0; f < CM_NFUNC; f++) guest[f] = new(ctrl, f);
-    seeds = new(vif, ref_model, ctrl);
     set_sideband(1, CM_NVF, 16'h0100, 16'h0001, 16'h0001);
     $display("test %s", test_name);
 
