@@ -420,11 +420,14 @@ Function registers (every function)
      - RO
      - 0
      - MSI-X messages sent
-   * - 0x0024
+   * - 0x0028
      - FN_SEEDS
      - RO
      - 0
      - seed answers with status OK, counted when their last beat is taken
+
+Offset 0x0024 has no register, so a 2-DW read at FN_MSGS is still answered
+with Cpl UR.
 
 Ring registers (VFs, DMA ring engine)
 -------------------------------------

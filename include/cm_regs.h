@@ -20,7 +20,7 @@
 #define CM_FN_BUSY          0x0018u /* busy window completions */
 #define CM_FN_HELD          0x001Cu /* [3:0] held reads waiting */
 #define CM_FN_MSGS          0x0020u /* MSI-X messages sent */
-#define CM_FN_SEEDS         0x0024u /* seed answers with status OK */
+#define CM_FN_SEEDS         0x0028u /* seed answers with status OK */
 #define CM_FN_ID_FUNC(v)    ((v) & 0x3Fu)
 #define CM_FN_ID_RID(v)     (((v) >> 16) & 0xFFFFu)
 #define CM_FN_LEVEL_MASK    0x3FFu

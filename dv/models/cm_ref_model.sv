@@ -252,7 +252,7 @@ class cm_ref_model;
 
   // MAP
   function bit mapped(int f, bit [15:0] off);
-    if (off <= CM_FN_SEEDS) return 1;
+    if (off <= CM_FN_MSGS || off == CM_FN_SEEDS) return 1;
     if (off >= CM_RING_BASE_LO && off <= CM_RING_SHUTDOWNS) return f != 0;
     if (off >= 16'h1000 && off < 16'h2000) return 1;
     if (off >= 16'h2000 && off < 16'h2020) return 1;

@@ -24,7 +24,7 @@ localparam CM_FN_READS = 16'h0014;  // hrt
 localparam CM_FN_BUSY = 16'h0018;  // hrt
 localparam CM_FN_HELD = 16'h001C;  // hrt
 localparam CM_FN_MSGS = 16'h0020;  // msix
-localparam CM_FN_SEEDS = 16'h0024;  // pool
+localparam CM_FN_SEEDS = 16'h0028;  // pool
 
 // RING (VFs, dma)
 localparam CM_RING_BASE_LO = 16'h0100;

@@ -8,7 +8,7 @@ module tb_pool;
   localparam logic [15:0] FN_LEVEL = 16'h0004;
   localparam logic [15:0] FN_DED = 16'h0008;
   localparam logic [15:0] FN_WORDS = 16'h000C;
-  localparam logic [15:0] FN_SEEDS = 16'h0024;
+  localparam logic [15:0] FN_SEEDS = 16'h0028;
   localparam logic [15:0] POOL_ZERO = 16'h4600;
   localparam logic [15:0] POOL_SEC = 16'h4604;
   localparam logic [15:0] POOL_DED = 16'h4608;
