@@ -111,9 +111,9 @@
     set_sideband(1, 8, 16'h3300, 16'h0001, 16'h0001);
     all_sources(100);
     ctrl.tx_ready_pct = 90;
-    seeds.ready_pct = 70;
     start_env();
     start_seeds();
+    seeds.ready_pct = 70;
     apply_reset(20);
     guest[0].reg_write(CM_POOL_CFG, (32'(CM_CAP_MIN) << CM_POOL_CFG_CAP_LO) | 32'd8);
     wait_all_healthy(20000);
