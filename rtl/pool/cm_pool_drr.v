@@ -15,6 +15,7 @@ module cm_pool_drr (
     input wire                  hrt_pool_act_valid,
     input wire [`CM_FUNC_W-1:0] hrt_pool_act_func,
     input wire [ `CM_NFUNC-1:0] dma_pool_ring_on,
+    input wire [ `CM_NFUNC-1:0] seed_active,
     input wire [ `CM_NFUNC-1:0] flr_busy,
 
     // CONFIGURATION AND POOL STATE
@@ -222,13 +223,17 @@ module cm_pool_drr (
     for (f = 0; f < CM_NFUNC; f = f + 1) begin : g_func
       wire [CM_WEIGHT_W-1:0] weight = cfg_weight[f*CM_WEIGHT_W+:CM_WEIGHT_W];
       wire [CM_CAP_W-1:0] cap = cfg_cap[f*CM_CAP_W+:CM_CAP_W];
-      wire [CM_CAP_W-1:0] cap_eff = (ring_q[f] && cap < CM_CAP_MIN_RING) ? CM_CAP_MIN_RING : cap;
+      // A seed needs 16 words at once, as a ring entry does, and a cap of 2
+      // blocks would stop refill with 9 to 15 words in the pool
+      wire [CM_CAP_W-1:0] cap_eff = ((ring_q[f] || seed_active[f]) && cap < CM_CAP_MIN_RING) ?
+          CM_CAP_MIN_RING : cap;
       wire [CM_LEVEL_W:0] cap_words = {1'b0, cap_eff, 3'b000};
       wire [CM_LEVEL_W-1:0] grant_words = ring_q[f] ? PAIR_WORDS : BLOCK_WORDS;
       wire [DEFICIT_W-1:0] grant_bytes = ring_q[f] ? PAIR_BYTES : BLOCK_BYTES;
       wire [DEFICIT_W-1:0] quantum = {1'b0, weight, 2'b00};
       wire [CM_LEVEL_W:0] fill = level[f*CM_LEVEL_W+:CM_LEVEL_W] + pending_q[f] + grant_words;
-      wire active = (act_timer_q[f] != {ACT_W{1'b0}}) || hrt_pool_wait[f] || ring_q[f];
+      wire active = (act_timer_q[f] != {ACT_W{1'b0}}) || hrt_pool_wait[f] || ring_q[f] ||
+                    seed_active[f];
       wire apply_f = pick_apply && (pick_q == f);
       wire commit_f = commit_valid && (commit_func == f);
       wire writing_f = writing_q && (writing_func_q == f);
