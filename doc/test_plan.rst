@@ -920,6 +920,52 @@ generate. A missing log, a log without its closing line or a line it cannot
 parse fails the check, and so does a count of checked blocks below the
 minimum each test sets.
 
+Unit benches of the engine
+--------------------------
+
+The AES pipeline, the self-test, the sequencer, the state store and the seed
+fetch have benches of their own, because each holds rules that the top-level
+bench reaches only rarely. The intake and the response unit are tested at
+the top level only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - tests
+     - checks
+   * - AES pipeline
+     - daes_fips, daes_random
+     - the FIPS 197 appendix C.3 block, and 4,000 random key and block pairs
+       with a new key every cycle and random gaps against Python's AES-256
+   * - self-test
+     - dkat_pass, dkat_raw, dkat_block, dkat_hang, dkat_seed
+     - the sequence and its verdict against stand-ins for the neighbours: a
+       wrong raw block, a wrong generate block, a missing response (the
+       watchdog), an unexpected seed request, one error event per failed
+       run and a rerun that clears the failure
+   * - sequencer
+     - dseq_basic, dseq_gen_a, dseq_random, dseq_flr, dseq_credit, dseq_raw,
+       dseq_throughput, dseq_gen_end
+     - block counters, keys, Update data, reseed decisions, status items,
+       FIFO credits and FLR drops against a model of the command flow that
+       uses an invertible stand-in for AES; counter saturation and the self-
+       test instance's exemptions; the end of a generate within 4 cycles of
+       its last output entry; 0.988 and 0.899 blocks per cycle with every
+       instance and with one instance busy
+   * - state store
+     - dstate_init, dstate_random, dstate_ecc
+     - zeroing at reset, reads exactly two cycles after they are taken,
+       writes over reads, single errors corrected and double errors flagged
+       against a model of the row with its own Hamming code
+   * - seed fetch
+     - dseed_basic, dseed_status, dseed_late, dseed_shape, dseed_flr,
+       dseed_cancel, dseed_held_flr, dseed_kat, dseed_random
+     - requests, buffers, generation bits, timeouts, answers of the wrong
+       shape, late answers with the next request out, FLR of a request that
+       was sent and of a seed held for the sequencer, and the self-test's
+       requests, against a model of the answers
+
 Model
 -----
 
