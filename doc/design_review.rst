@@ -435,3 +435,178 @@ Faults found in the released block, with the tests that showed them.
        new test starts. CND_STATUS bit 3 still falls at the write.
      - named_kat_drain, and the conditioner checker asserts the flag while
        a digest is offered
+
+CTR_DRBG companion
+==================
+
+The companion plan was reviewed before design work with the main plan beside
+it (rows DD). Its interface specification, which adds the micro-architecture
+of the seven units, had a second review before the units were joined (rows
+DS). Rows DI are faults found while the units were joined and timed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 30 15
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DD1
+     - A weight-4 VF uses only its DRBG while 31 VFs saturate. A round
+       grants it 16 bytes in about 4,600 cycles, so its seed request ends
+       EMPTY at the deadline, the function turns inactive, its deficit is
+       reset, and every retry starts from zero. The instance never
+       instantiates.
+     - serious
+     - An EMPTY answer leaves a seed-wanted flag that keeps the function
+       active, with its deficit, until its pool holds a seed. FLR and
+       zeroize clear it.
+     - top_seed_wanted, integ_low_weight
+   * - DD2
+     - A ring VF at the minimum cap of 2 blocks gets a 16-word pair grant, a
+       12-word seed takes 12 and leaves 4. The function is then ineligible,
+       the ring needs 16 and the next seed 12, so ring and DRBG stop.
+     - serious
+     - A seed takes 16 words, all or nothing, and delivers the first 12.
+       While a seed waits the cap is at least 4 blocks.
+     - top_seed_ring, integ_ring_cap2
+   * - DD3
+     - A generate with additional input A and prediction resistance
+       reseeded, then ran Update(A), output and Update(A). SP 800-90A
+       reseeds with A and then treats A as absent.
+     - serious
+     - The reseed inside a generate uses A, and the generate then runs as
+       if no additional input had been given.
+     - drbg_pred_res, dseq_gen_a
+   * - DD4
+     - 1-block generates at the rate of the pipeline with a reseed interval
+       of 4,096 take 2.3% of the pools' supply in seeds, which the EP
+       throughput measure did not count.
+     - serious
+     - Default interval 65,536, and delivered seed words count as output.
+     - top_seed_throughput, integ_throughput
+   * - DD5
+     - A seed request times out, the next goes out, and the late answer of
+       the first is paired with the second.
+     - serious
+     - A generation bit per instance goes with each request and is echoed
+       on every answer beat. A mismatch is dropped.
+     - drbg_seed_late, dseed_late
+   * - DS1
+     - The sequencer read a string at slot {instance, which}, but the intake
+       moves slots between instances, so an instance could be seeded with
+       the additional input of another.
+     - serious
+     - The sequencer reads the whole slot of the descriptor.
+     - drbg_back_to_back, drbg_random_s1 to _s3
+   * - DS2
+     - The FLR section owed an ABORTED beat for the running command, the
+       response unit for any response begun in its output stage. A
+       generate already finished with beats still queued was left without
+       a last beat, or a one-beat response got an ABORTED beat after it.
+     - serious
+     - One rule at the port: an ABORTED beat ends a response whose first
+       beat but not its last has entered the output stage.
+     - drbg_flr, drbg_flr_bound
+   * - DS3
+     - A command closing in the cycle a KAT_RUN write takes effect was taken
+       after the rerun had started and filled the FIFO ahead of the
+       self-test's responses, which then failed.
+     - serious
+     - The intake is not idle in a cycle in which a port command's last beat
+       is taken.
+     - intake checker assertion in every engine test (no directed test)
+   * - DS4
+     - A double error in the self-test's row left instance 33 failed, and
+       every rerun's instantiate was then refused FAILED.
+     - serious
+     - An instantiate of instance 33 is never refused FAILED.
+     - dseq_basic
+   * - DS5
+     - A seed timeout below 3 cycles failed every self-test rerun.
+     - minor
+     - Requests of instance 33 never time out.
+     - dseed_kat
+   * - DS6
+     - A request cancelled by an FLR freed its buffer at once, so the source
+       could see five open requests, or two of one instance.
+     - minor
+     - A cancelled request keeps its buffer until its answer or its timeout.
+     - dseed_cancel
+   * - DS7
+     - With a one-bit generation bit, an answer two requests old can match
+       the current request.
+     - minor
+     - The duties of a seed source are stated (answer in order, never after
+       a newer answer). Such a seed is still used once.
+     - none, listed in the known issues
+   * - DS8
+     - A seed reported but not released when its instance's FLR came was
+       held until ``flr_req`` fell, so four FLRs could hold every buffer.
+     - minor
+     - The buffer is zeroed and freed in the first FLR cycle.
+     - dseed_held_flr
+   * - DS9
+     - Refusals leave only at response boundaries, so a stream of them holds
+       the command port while long responses run.
+     - minor
+     - The bound is stated in the specification.
+     - none
+   * - DS10
+     - Lane U's priority could delay the last Update of a generate by about
+       100 cycles, outside the window in which a held command ends.
+     - minor
+     - Once the last output block of a generate is issued, its update blocks
+       go ahead of lane U.
+     - dseq_gen_end
+   * - DS11
+     - A reseed interval written LO then HI was zero in between, so
+       generates starting then reseeded.
+     - minor
+     - LO is held in a shadow and both halves load with the HI write.
+     - none committed, listed in the known issues
+   * - DS12
+     - With an interval of 2^48 - 1 the 48-bit counter wrapped and the
+       instance never reseeded again.
+     - minor
+     - The counter saturates, and a saturated counter reseeds.
+     - dseq_gen_a
+   * - DS13
+     - SEEDS_USED counted seeds released after a double error although the
+       table said seeds taken by an Update.
+     - minor
+     - The register counts every release.
+     - drbg_ded
+   * - DI1
+     - A FIFO entry did not say whether it carried an output block, so a
+       one-block generate whose block was zero would not count in BLOCKS.
+     - minor
+     - Entries carry a block mark from the sequencer.
+     - dseq_basic, drbg_commands
+   * - DI2
+     - ``reg_ready`` was tied high, so a register request in reset was lost.
+     - minor
+     - Ready rises in the first cycle out of reset.
+     - drbg_reset
+   * - DI3
+     - A STATUS read in the cycle after a KAT_RUN write showed the self-test
+       idle, so software saw a rerun end before it started.
+     - minor
+     - SELFTEST_BUSY includes a rerun that starts in that cycle.
+     - drbg_kat_fail
+   * - DI4
+     - With RESEED_INTERVAL at zero a rerun reseeded instance 33 and failed.
+     - serious
+     - The interval never applies to instance 33.
+     - drbg_kat
+   * - DI5
+     - Whole-engine synthesis missed 480 MHz by 283 ps from ``flr_req``
+       through the loader's round robin into the shadow key enables, and
+       refused the response FIFO as a 4,512-bit array.
+     - serious
+     - ``flr_req`` is registered once at the input for every unit, the
+       shadow key of a pass without a state read is zeroed in the cycle
+       after the pick, and the FIFO keeps data and fields in two arrays.
+     - ``make synth-drbg``
