@@ -141,6 +141,35 @@ Weaknesses
   copies stay equal until the next reset, which starts the same check
   again. That last step is an argument, not a tool run.
 
+CTR_DRBG engine
+===============
+
+- The engine has been synthesized at full size (``make synth-drbg``) but
+  not laid out, and its netlist has not been checked against its RTL or run
+  from an unknown state. Its layout, equivalence and gate-level runs are
+  release steps not yet built.
+- A generation bit of one bit lets an answer two requests old match the
+  current request of its instance after two timeouts in a row. The seed is
+  still a fresh seed of the instance's own source and is used once. The
+  specification states the duties of a seed source that rule this out.
+- The shadow of RESEED_INTERVAL_LO is covered by no committed test. The
+  engine bench writes LO and then HI, and its model applies each write at
+  once, which gives the same result only in that order.
+- No directed test lands a command's last beat in the cycle a KAT_RUN write
+  takes effect. The intake checker asserts in every engine test that no
+  port command is checked while the self-test runs.
+- One instance alone gives 115.0 bits per cycle against the 112 of the
+  target (``make test-drbg_single``), a margin of about 3%, and depends on
+  the neighbours' latencies (descriptor one cycle, state read two).
+- Fairness is measured from the port (``make test-drbg_fair``), so the
+  count of command starts ahead of a waiting command is exact only to about
+  one command.
+- A request cancelled by an FLR keeps its buffer until its answer or its
+  timeout. With a silent source that keeps STATUS.IDLE low, and so refuses
+  a KAT_RUN, for up to SEED_TIMEOUT cycles.
+- The AES pipeline carries a table S-box in each of its 280 S-box places,
+  which makes it the larger part of the engine's area.
+
 Verilator
 =========
 
