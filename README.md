@@ -96,6 +96,57 @@ the release steps.
 | whole netlist from an unknown state in the simulator | control outputs known for 200 cycles after a reset from X; the first-proof test passes on the netlist, 21 blocks matched | `make gl` |
 | translation protocol models | three models, no error, largest 1.1 million states in 55 s | `make model` |
 
+## CTR_DRBG companion
+
+`cm_drbg` is a second top level in this repository (`rtl/drbg/`, file list
+`rtl/cm_drbg.f`): a CTR_DRBG expansion engine after NIST SP 800-90A Rev. 1
+with AES-256, no derivation function and 384-bit seeds. It keeps one
+instance per function, 33 in all, and reseeds each from a full-entropy
+source through a seed port, which Chamomile-EP serves from the function's
+own pool. It is usable alone: every port is a plain valid/ready stream. Its
+interface specification is `doc/drbg_interface.rst`, and software includes
+`include/cm_drbg_regs.h`.
+
+```
+ cmd -> cm_dcmd --> cm_dseq --> cm_daes (15 stages) --> cm_dseq --> cm_drsp -> rsp
+ reg -> (checks,    (lanes U    AES-256, a key per      (collector)  (FIFO of 32,
+         strings,    and O,     block                   |   |         refusals,
+         registers)  loader)                            |   +-> state writes
+                      |   ^                             +-> cm_dkat    ABORTED)
+                      v   |
+                   cm_dstate (SECDED rows)   cm_dseed (4 buffers) <-> seed port
+```
+
+- Commands instantiate, reseed, generate (1 to 256 blocks, prediction
+  resistance, additional input) and uninstantiate, two held per instance,
+  with BUSY and BAD_COMMAND refusals at once.
+- Generates reseed inside the command when prediction resistance is asked
+  or the counter passes the reseed interval, as SP 800-90A's generate
+  function does.
+- Instance state under a (72,64) SECDED code in two SRAM macros. A double
+  error fails the instance until uninstantiate or FLR.
+- Seed requests with a generation bit, a timeout and late-answer drops.
+- FLR of one instance within 64 cycles, with an ABORTED beat for a response
+  already started.
+- A known-answer self-test of AES-256 and of a CTR_DRBG sequence at reset
+  and on command, through the real datapath.
+
+| figure | value | make target |
+|---|---|---|
+| engine tests | 19 top-level tests and 27 unit tests pass; every generate of every test recomputed by an independent CTR_DRBG in Python | `make test` |
+| output, every instance issuing 256-block generates | 126.5 bits per cycle over 200,000 cycles (target 121.6) | `make test-drbg_throughput` |
+| output, one instance with its next command queued | 115.0 bits per cycle (target 112) | `make test-drbg_single` |
+| first beat after the command, engine idle | 30 cycles at most (target 64) | `make test-drbg_latency` |
+| starts of other instances before a waiting command | 32 at most (target 33) | `make test-drbg_fair` |
+| `flr_req` to `flr_done` | 18 cycles at most (target 64) | `make test-drbg_flr_bound` |
+| mutants | 30 rows over the seven units, see the known issues for their state | `make mutants` |
+| synthesis at the slow corner, 480 MHz | met, 185,435 cells, 27,754 um^2, worst unit slack 45.8 ps (`cm_dseed`) | `make synth-drbg` |
+
+Chamomile-EP's side of the seed port takes 16 words of the function's pool,
+all or nothing, and delivers the first 12. With the seed port idle every
+figure above is unchanged. With seeds asked for beside reading functions the
+output is 0.956 bits per cycle (`make test-top_seed_throughput`).
+
 ## Use
 
 The test command, which CI runs through `.ci/run`, is
