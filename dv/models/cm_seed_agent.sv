@@ -35,6 +35,7 @@ class cm_seed_agent;
   int ready_pct = 100;  // chance of seed_rsp_ready per cycle
   int latency_bound = 2000;
   int immediate_bound = 16;  // cycles for an answer the design gives at once
+  bit passive;  // an engine drives the port, the agent only watches it
 
   // STATE
   bit gen[64];
@@ -86,7 +87,8 @@ class cm_seed_agent;
 
   task run();
     fork
-      request_loop();
+      if (passive) watch_requests();
+      else request_loop();
       answer_loop();
     join_none
   endtask
@@ -115,13 +117,30 @@ class cm_seed_agent;
     end
   endtask
 
+  // Requests of an engine wired to the port, taken as the design takes them
+  task watch_requests();
+    forever begin
+      cm_seed_req r;
+      @(posedge vif.clk);
+      if (!(vif.rst_n && vif.seed_req_valid && vif.seed_req_ready)) continue;
+      r = new();
+      r.func = vif.seed_req_instance;
+      r.gen = vif.seed_req_gen;
+      r.accepted = vif.cycle;
+      r.epoch = ctrl.epoch;
+      requests++;
+      ref_model.seed_accept(r);
+      open.push_back(r);
+    end
+  endtask
+
   // ANSWERS
   task answer_loop();
     forever begin
       bit ready_seen;
       @(posedge vif.clk);
       ready_seen = vif.seed_rsp_ready;
-      vif.seed_rsp_ready <= $urandom_range(99) < ready_pct;
+      if (!passive) vif.seed_rsp_ready <= $urandom_range(99) < ready_pct;
       if (!vif.rst_n) begin
         foreach (open[i]) open[i].dropped = 1;
         open.delete();
