@@ -1103,6 +1103,53 @@ pipeline when the window opens.
 Settings change only at quiet points, so a reseed interval or seed timeout
 never changes while a command that reads it is held.
 
+Engine on the seed port
+=======================
+
+The integration bench (``dv/tb/integ``) joins ``cm_top`` and ``cm_drbg`` at
+the seed port, wire to wire, with the engine's instance f seeded from the pool
+of function f. The EP side reuses the shared top-level harness, guests, ring
+drivers, noise sources and reference model. The seed agent runs in a passive
+mode, in which it takes the engine's requests and the design's answers as
+they cross the port, has the reference model judge them and writes every OK
+seed into the delivered-block log. The engine side reuses the engine bench's
+command driver, port monitor and transaction model, and a seed logger writes
+the requests and answers in the form the engine bench's seed source uses.
+Every test runs both Python checks after the simulation: the entropy check
+(every seed is 12 words of its own function's pool, delivered once and seen
+by no other function) and the CTR_DRBG check (every generate recomputed from
+the seeds logged at the port). Each test has a fixed seed and a cycle
+watchdog, and the engine's statistics and instance states are read against
+its model once nothing is owed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks and measures
+   * - integ_seed_owner
+     - four full-rate sources, held window reads of 2 to 4 DW on 29
+       functions and rings of 4 entries on VFs 3, 11, 19 and 27, at weights
+       1 to 8, for 150,000 cycles, while every engine instance instantiates
+       and generates with prediction resistance on 5% of generates: every
+       instance instantiated and seeded at least once, both checks pass
+   * - integ_low_weight
+     - VF 5 at weight 1 uses only its engine instance while the other 31 VFs
+       saturate with reads at weight 4: an instantiate gets NO_ENTROPY at
+       least once, and once FN_LEVEL shows 16 words the retry is OK with its
+       seed answered within 64 cycles of the request. The number of tries
+       and that latency are reported.
+   * - integ_ring_cap2
+     - VF 5 at a cap of 2 blocks runs its ring while its engine instance
+       reseeds every 1,000 to 3,000 cycles, for 60,000 cycles, beside light
+       reads on VFs 1 to 4: in every 10,000-cycle slice both the ring
+       entries and the delivered seeds grow, and every reseed is OK
+   * - integ_throughput
+     - four full-rate sources, every function reading from reset and every
+       engine instance generating at the default reseed interval: window
+       bytes plus 48 bytes per OK seed over 200,000 cycles give at least
+       0.95 bits per cycle
+
 Not covered yet
 ===============
 
