@@ -227,6 +227,8 @@ task automatic test_ring_cap2();
       u_engine.settle(f, 20000);
       reseeds++;
       if (u_engine.last_status[f] != CM_DRBG_ST_OK) failed++;
+      u_engine.cmd(CM_DRBG_OP_GEN, f, 2, 0, 0);
+      u_engine.settle(f, 20000);
       repeat ($urandom_range(3000, 1000)) @(posedge clk);
     end
     begin
@@ -271,14 +273,16 @@ task automatic test_throughput();
   u_engine.wait_ready(4000);
   wait_healthy(4'hF, 20000);
   fork
-    for (int f = 0; f < CM_NFUNC; f++) begin
-      fork
-        automatic int g = f;
-        engine_instantiate(g, vif.cycle + 100000);
-      join_none
+    begin
+      for (int f = 0; f < CM_NFUNC; f++) begin
+        fork
+          automatic int g = f;
+          engine_instantiate(g, vif.cycle + 100000);
+        join_none
+      end
+      wait fork;
     end
   join
-  wait fork;
   for (int f = 0; f < CM_NFUNC; f++)
     check(u_engine.model.state[f] == CM_DRBG_IS_READY, $sformatf(
           "instance %0d not instantiated after %0d tries", f, inst_tries[f]));

@@ -14,5 +14,5 @@ endef
 
 $(eval $(call integ_test,seed_owner,201,320000,1000))
 $(eval $(call integ_test,low_weight,202,400000,16))
-$(eval $(call integ_test,ring_cap2,203,200000,1))
+$(eval $(call integ_test,ring_cap2,203,200000,20))
 $(eval $(call integ_test,throughput,204,400000,1000))
