@@ -17,6 +17,7 @@ module cm_dseq_chk (
     input logic [  `CM_DSEQ_KIND_W-1:0] in_kind,
     // pipeline output
     input logic                         daes_dseq_valid,
+    input logic [ `CM_DRBG_BLOCK_W-1:0] daes_dseq_block,
     input logic [  `CM_DRBG_INST_W-1:0] out_instance,
     input logic [  `CM_DSEQ_ITEM_W-1:0] out_item,
     input logic [                  1:0] out_index,
@@ -48,6 +49,8 @@ module cm_dseq_chk (
     input logic                         dseq_drsp_valid,
     input logic [  `CM_DRBG_INST_W-1:0] dseq_drsp_instance,
     input logic                         dseq_drsp_last,
+    input logic [ `CM_DRBG_BLOCK_W-1:0] dseq_drsp_data,
+    input logic                         dseq_drsp_block,
     input logic                         drsp_dseq_free,
     input logic                         dseq_dstate_wr_valid,
     input logic                         zero_valid,
@@ -218,6 +221,15 @@ module cm_dseq_chk (
 
   // The third update block of an instance in FLR writes nothing, so a zero
   // write may take that cycle.
+  // KEY AND V STAY INSIDE
+  // The only data the sequencer hands towards a port is a block just out of
+  // the AES pipeline, or zero in a one-beat response.
+  a_data_from_aes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dseq_drsp_valid |-> (dseq_drsp_block ? dseq_drsp_data == $past(daes_dseq_block) :
+                           dseq_drsp_data == '0))
+  else $error("response data of %0d neither an AES output nor zero", dseq_drsp_instance);
+
   a_zero_yields :
   assert property (@(posedge clk) disable iff (!rst_n)
       zero_valid |-> !(daes_dseq_valid && out_item == CM_DSEQ_IT_UPD && out_index == 2'd2 &&
@@ -303,6 +315,7 @@ bind cm_dseq cm_dseq_chk u_cm_dseq_chk (
     .in_last                 (in_last),
     .in_kind                 (in_kind),
     .daes_dseq_valid         (daes_dseq_valid),
+    .daes_dseq_block         (daes_dseq_block),
     .out_instance            (out_instance),
     .out_item                (out_item),
     .out_index               (out_index),
@@ -330,6 +343,8 @@ bind cm_dseq cm_dseq_chk u_cm_dseq_chk (
     .dseq_drsp_valid         (dseq_drsp_valid),
     .dseq_drsp_instance      (dseq_drsp_instance),
     .dseq_drsp_last          (dseq_drsp_last),
+    .dseq_drsp_data          (dseq_drsp_data),
+    .dseq_drsp_block         (dseq_drsp_block),
     .drsp_dseq_free          (drsp_dseq_free),
     .dseq_dstate_wr_valid    (dseq_dstate_wr_valid),
     .zero_valid              (zero_valid),
