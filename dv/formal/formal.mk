@@ -4,20 +4,26 @@
 SBY := sby
 FORMAL_PROOFS := fifo_order pmux_whole arb_fair pool_take errq_kept txa_order
 FORMAL_PROOFS += hrt_once
+FORMAL_PROOFS += drsp_whole dseed_limits
 FORMAL_BUILD = $(BUILD)/formal
 
 # REDUCED SIZES
 # A proof at reduced sizes reads a copy of rtl whose shared sizes are set
-# to the values given here. Each value is checked in the copy, so a size that
-# was renamed or moved fails the proof instead of leaving it at full size.
+# to the values given here. A size is a localparam or a macro of the shared
+# includes. Each value is checked in the copy, so a size that was renamed or
+# moved fails the proof instead of leaving it at full size.
 FORMAL_SIZE_hrt_once := CM_HRT_ENTRIES=4 CM_HRT_DEADLINE=16
+FORMAL_SIZE_dseed_limits := CM_DRBG_NFUNC=5 CM_DRBG_NINST=6 CM_DRBG_KAT_INST=5 CM_DRBG_TIMEOUT_W=3
+FORMAL_SIZE_INCLUDES := cm_defs.vh cm_drbg_defs.vh cm_drbg_widths.vh
 
 # $(1) proof, $(2) its copy of rtl
 define formal_resize
 true $(foreach size,$(FORMAL_SIZE_$(1)),&& \
-  sed -i 's/^localparam $(word 1,$(subst =, ,$(size))) = [0-9]*;/localparam $(subst =, = ,$(size));/' \
-    $(2)/include/cm_defs.vh && \
-  grep -q '^localparam $(subst =, = ,$(size));' $(2)/include/cm_defs.vh || \
+  sed -i -e 's/^localparam $(word 1,$(subst =, ,$(size))) = [0-9]*;/localparam $(subst =, = ,$(size));/' \
+    -e 's/^`define $(word 1,$(subst =, ,$(size))) [0-9]*/`define $(subst =, ,$(size))/' \
+    $(addprefix $(2)/include/,$(FORMAL_SIZE_INCLUDES)) && \
+  grep -q -e '^localparam $(subst =, = ,$(size));' -e '^`define $(subst =, ,$(size))\b' \
+    $(addprefix $(2)/include/,$(FORMAL_SIZE_INCLUDES)) || \
   (echo "formal: size $(size) does not apply"; exit 1))
 endef
 
@@ -47,6 +53,8 @@ FAULT_pool_take := pool/cm_pool_take.v s/(level_s2 < {6.d0, words_s2}) ? level_s
 FAULT_errq_kept := ctl/cm_ctl_errq.v s/pend_set\[pend_row\*CM_NERR_TYPES+{3.b000, cand_type}\] = 1.b1;/pend_set = pend_set;/
 FAULT_txa_order := txa/cm_txa.v s/posted_done = posted_ahead\[SNAP_W-1\] ||/posted_done = 1 ||/
 FAULT_hrt_once := hrt/cm_hrt_entries.v s/valid_q *<= (valid_q \& ~freed) | taken;/valid_q <= valid_q | taken;/
+FAULT_drsp_whole := drbg/cm_drsp_fifo.v s/discard_q\[e\] <= 1.b1;/discard_q[e] <= discard_q[e];/
+FAULT_dseed_limits := drbg/cm_dseed.v s/(answered || expired) ? ST_FREE : ST_DRAINING;/ST_FREE;/
 
 formal-faults: $(addprefix formal-fault-,$(FORMAL_PROOFS))
 
@@ -77,16 +85,22 @@ formal-faults: $(addprefix formal-fault-,$(FORMAL_MORE) atc_clear)
 # deeper than the induction depth, so these two fault runs are bounded checks
 # with abc bmc3 to the depth named here. smtbmc takes minutes to write a
 # trace of this unit, longer than the job's timeout. The runs drop the helper
-# assertions (named *_inv_*), so the failure comes from a port property.
+# assertions (named *_inv_*), so the failure comes from a port property. The
+# faults of the response unit and the seed fetch also show deeper than their
+# induction depth and are run the same way.
+FAULT_BMC := atc_drain atc_clear drsp_whole dseed_limits
 FAULT_DEPTH_atc_drain := 16
 FAULT_DEPTH_atc_clear := 16
+FAULT_DEPTH_drsp_whole := 12
+FAULT_DEPTH_dseed_limits := 12
 FAULT_atc_drain := atc/cm_atc_inval.v s/drain_gap = oldest - record_q;/drain_gap = oldest - record_q + 1;/
 FAULT_atc_clear := atc/cm_atc_slots.v s/if ((send_vec\[s\] || wait_vec\[s\]) && overlap\[s\]) begin/if (send_vec[s] \&\& overlap[s]) begin/
 FAULT_cnd_block0 := cnd/cm_cnd_pick.v s/ & ~b0_busy))/))/
 
-formal-fault-atc_drain formal-fault-atc_clear: formal-fault-%: dv/formal/%.sby
+$(addprefix formal-fault-,$(FAULT_BMC)): formal-fault-%: dv/formal/%.sby
 	@rm -rf $(FORMAL_BUILD)/fault-$* && mkdir -p $(FORMAL_BUILD)/fault-$*
 	@cp -r rtl $(FORMAL_BUILD)/fault-$*/rtl
+	@$(call formal_resize,$*,$(FORMAL_BUILD)/fault-$*/rtl)
 	@sed -i '$(wordlist 2,$(words $(FAULT_$*)),$(FAULT_$*))' $(FORMAL_BUILD)/fault-$*/rtl/$(word 1,$(FAULT_$*))
 	@! cmp -s rtl/$(word 1,$(FAULT_$*)) $(FORMAL_BUILD)/fault-$*/rtl/$(word 1,$(FAULT_$*)) || \
 	  (echo "formal: fault for $* does not apply"; exit 1)
