@@ -7,3 +7,4 @@ cm_daes_chk.sv
 cm_dstate_chk.sv
 cm_dseed_chk.sv
 cm_dkat_chk.sv
+cm_formal_sva_drbg.sv
