@@ -983,7 +983,7 @@ Not covered yet
 Formal proofs
 =============
 
-``make formal`` runs nine SymbiYosys proofs from ``dv/formal``, one job per
+``make formal`` runs eleven SymbiYosys proofs from ``dv/formal``, one job per
 ``.sby`` file, and ``make ci`` runs it too. Each job wraps one unit as it is
 in ``rtl`` in a module that holds the properties and the assumptions. A
 proof passes only when sby reports PASS, so a failed, undecided or timed-out
@@ -998,7 +998,9 @@ of the round robin are written once, in ``dv/checkers/cm_formal_ref.svh``,
 and both the proof wrappers and the SVA include them. The error-queue proof
 and its SVA also share the reference instance
 (``dv/checkers/cm_formal_errq_ref.svh``), and the two cache proofs share the
-cache instance (``dv/formal/atc_cache.svh``).
+cache instance (``dv/formal/atc_cache.svh``). The two proofs of the CTR_DRBG
+engine have their SVA form in ``dv/checkers/cm_formal_sva_drbg.sv``, which
+the engine bench binds through ``dv/checkers/drbg.f``.
 
 Most units are proved at the size the design uses. The FIFO is proved at
 8 bits and 4 entries. The held-read tracker is proved on a copy of ``rtl``
@@ -1102,6 +1104,24 @@ words included.
      - abc pdr
      - full
      - 100 s
+   * - whole responses: the beats of one response never interleave on the
+       port, an ABORTED beat only ends a started response of an instance in
+       FLR, a beat stays unchanged until taken, and every FIFO entry leaves
+       once, to the port, to the self-test or discarded because its instance
+       entered FLR while it was queued, with one free pulse per push
+     - ``cm_drsp``
+     - smtbmc yices, k-induction, depth 2
+     - full
+     - 114 s
+   * - seed requests: at most one request per instance and four in all are
+       outstanding at the port, the generation bit flips with every request,
+       no seed buffer is given out twice, a seed is reported only for a live
+       request of its instance after three OK beats with its generation bit,
+       and every request ends within the bounds below
+     - ``cm_dseed`` (5 port instances, 3-bit timeout)
+     - smtbmc yices, k-induction, depth 6
+     - full
+     - 38 s
 
 The arbiter bound is 3 rather than 4 because the expired lane never gets an
 ordinary grant. The pool proof watches one pool, chosen freely and held
@@ -1214,16 +1234,71 @@ rather than one chosen item. It is in ``dv/checkers/cm_formal_sva_atc.sv``
 and ``cm_formal_sva_cnd.sv``, bound in the cache and conditioner benches
 and, through ``units.f``, in every bench of the whole block.
 
+The response unit of the CTR_DRBG engine is proved at full size, with
+its FIFO of 32 entries. The FIFO depth is tied to a 5-bit pointer in the
+unit, so it cannot be reduced without editing the RTL. The proof follows one
+entry, the only one pushed with bit 0 of its data set, so it can be told
+apart on the port and on the self-test output. The unit never looks at the
+data, so this marks the entry without changing what the unit does. Counting
+the entries pushed ahead of it and not yet freed places it in the FIFO in
+every cycle. The port properties also use a count of ABORTED refusals taken
+and not yet shown, because a refusal can carry ABORTED at a response
+boundary. Helper assertions tie every FIFO slot, the two-beat output stage
+and the open response to the pushes and to the port, and with them the
+properties are inductive at depth 2.
+
+The seed fetch is proved on a copy of ``rtl`` with five port instances and
+the self-test instance (``CM_DRBG_NFUNC`` 5, ``CM_DRBG_NINST`` 6,
+``CM_DRBG_KAT_INST`` 5) and a 3-bit seed timeout. Six instances are still
+more than the four buffers, and the unit treats every port instance alike.
+At full size the induction step had not finished after 10 minutes, and with
+five port instances and the 16-bit timeout it had not finished after 3
+minutes. Helper assertions tie each buffer's state, generation bit, timer
+and beat count to the requests seen at the ports. A request ends when its
+end is reported to the sequencer or its instance enters FLR. A port request
+that times out is reported SEED_TIMEOUT + 3 cycles after it was taken, and a
+self-test request 2 cycles after ``dkat_busy`` falls, when no other end is
+reported first. Ends are reported one per cycle, lowest buffer first, and a
+buffer needs four cycles after its report before it can end again, so an end
+waits at most three cycles. The proof therefore bounds the report at
+SEED_TIMEOUT + 6 cycles after the take, and at 5 cycles after ``dkat_busy``
+falls. A helper counts the cycles an ended request has waited, and depth 6
+lets the induction see that the wait stays within three cycles.
+
+The engine's proofs take these interface rules as given:
+
+- the sequencer pushes an entry only with a credit (32 at reset, one back
+  per free pulse), never for an instance in FLR and never with status
+  ABORTED, gives every entry but the last status OK, and pushes the entries
+  of one response one after another with one instance and tag, unless an
+  FLR of the instance cuts the response short
+- a refusal stays offered, unchanged, until it is taken
+- the host lowers ``flr_req[f]`` only after the unit has reported f done
+- the sequencer releases only a seed buffer that was reported to it and
+  that it still holds, and holds no seed of f after the first cycle of an
+  FLR of f, nor one reported in that cycle
+
+The seed source and the self-test's answers are free, so late, stale,
+malformed and missing answers are all covered. The proofs leave the seed
+and block data to simulation (the data check). The SVA form of the
+response unit follows every entry instead of one, so it also checks that
+entries reach the port in push order. Both SVA modules also assert the
+interface rules above, which the proofs assume.
+
 The times are wall-clock times of one ``make formal`` run (9 minutes 38
 seconds in all) with the project's simulations running beside it on a
 loaded machine. The six proofs used about 3 minutes of CPU time together.
+The engine's two rows come from single runs of their own targets, run side
+by side with simulations on the same machine.
 
 ``make formal-faults`` copies ``rtl`` into the build folder, puts one fault
 into the copy for each proof and passes only if every proof then fails.
 The two cache faults lie deeper than the drain proof's induction depth, so
 their runs are bounded checks of 16 cycles without the helper assertions,
 and the failure comes from a property at the ports. Each took 3.5 to 5.5
-minutes, most of it spent building the bit-level model.
+minutes, most of it spent building the bit-level model. The faults of the
+engine's proofs also lie deeper than their induction depth and run the same
+way to 12 cycles, in under 30 seconds each.
 
 .. list-table::
    :header-rows: 1
@@ -1262,3 +1337,10 @@ minutes, most of it spent building the bit-level model.
      - a block 0 is eligible while another block 0 of its source is in a
        context
      - ``cnd_block0_once``, cycle 8
+   * - drsp_whole
+     - an FLR leaves the queued entries of its instance unmarked
+     - ``drsp_once_port``, cycle 8
+   * - dseed_limits
+     - an open request met by an FLR frees its buffer at once instead of
+       draining
+     - ``dseed_four``, cycle 9
