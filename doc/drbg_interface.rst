@@ -378,8 +378,10 @@ Seeds
 Each instance has at most one seed request outstanding. The engine has four
 seed buffers of 384 bits and sends a request only when one is free, so at
 most four requests are outstanding at once. A request carries the instance's
-generation bit, which flips with every request the instance sends. The
-requests of different instances may be answered in any order.
+generation bit, which flips with every request the instance sends. Reset
+clears every generation bit, so the first request of each instance after
+reset carries 0. The requests of different instances may be answered in any
+order.
 
 A request cancelled by an FLR stays outstanding until its last beat has been
 taken or its timeout has passed, and its answer is dropped. The instance

@@ -375,6 +375,8 @@ module tb_dseed;
           want_model[inst] = 0;
           if (gen_seen[inst] && gen == last_gen[inst])
             fail($sformatf("generation bit of instance %0d did not flip", inst));
+          if (!gen_seen[inst] && gen != 0)
+            fail($sformatf("first request of instance %0d carries generation bit 1", inst));
           gen_seen[inst] = 1;
           last_gen[inst] = gen;
         end
