@@ -1,0 +1,32 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_verilog -I gold/include gold/drbg/cm_dseq_load.v
+prep -top cm_dseq_load
+rename cm_dseq_load gold
+design -stash gold
+read_verilog -I gate/include gate/drbg/cm_dseq_load.v
+prep -top cm_dseq_load
+rename cm_dseq_load gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+# Every register but state_done_q is compared with the outputs, and
+# state_done_q is brought out of both copies on its own.
+expose -dff -shared gold/* gate/* %u w:state_done_q %d
+miter -equiv -flatten -make_outputs gold gate miter
+expose miter/w:gold.state_done_q miter/w:gate.state_done_q
+read_verilog -formal M34.v
+prep -top prove_M34
+flatten
+setundef -anyseq
+
+[files]
+gold
+gate
+M34.v

@@ -1,0 +1,36 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_verilog -I gold/include gold/drbg/cm_dseed.v
+prep -top cm_dseed
+memory_map
+opt_clean
+rename cm_dseed gold
+design -stash gold
+read_verilog -I gate/include gate/drbg/cm_dseed.v
+prep -top cm_dseed
+memory_map
+opt_clean
+rename cm_dseed gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+# Every register but beat_data_s1 is compared with the outputs, and beat_data_s1 is
+# brought out of both copies on its own.
+expose -dff -shared gold/* gate/* %u w:beat_data_s1 %d
+miter -equiv -flatten -make_outputs gold gate miter
+expose miter/w:gold.beat_data_s1 miter/w:gate.beat_data_s1
+read_verilog -formal M58.v
+prep -top prove_M58
+flatten
+setundef -anyseq
+
+[files]
+gold
+gate
+M58.v
