@@ -1313,3 +1313,23 @@ minutes, most of it spent building the bit-level model.
      - a block 0 is eligible while another block 0 of its source is in a
        context
      - ``cnd_block0_once``, cycle 8
+
+Mutants
+=======
+
+The mutant table (``dv/mutants/mutants.tsv``) lists deliberate one-line
+faults. ``make mutants`` applies each row to a copy of the RTL and runs the
+row's tests on that copy, and the row is killed when one of them fails. A
+build error or a wall-clock time-out is no kill. A fault that no port can
+show is proved equivalent to the design with ``dv/mutants/prove.sh``, which
+runs the row's eqy job or SymbiYosys miter and is listed in
+``dv/mutants/proved.txt``, or it is waived with a written reason in
+``dv/mutants/waivers.txt`` (two rows at most).
+
+Of the 30 rows of the CTR_DRBG engine (M32 to M61), 24 are killed, 6 are
+proved equivalent and none is waived. M56 is killed by the seed unit bench,
+which checks that the first request of each instance after reset carries
+generation bit 0. M33, M34, M37, M57 and M58 change reset values that are
+never used before the register is first loaded, and M48 adds a key step
+whose output drives nothing. Their proofs take 4 s to 95 s each and are not
+repeated by ``make mutants``.
