@@ -13,12 +13,9 @@ known=$(awk '/^Failing tests$/ {on = 1; rules = 0; next}
   on && /^- ``[a-z0-9_]+``/ {gsub(/^- ``|``.*$/, ""); print}' "$root/doc/known_issues.rst")
 
 run_one() {
-  local t=$1
-  if make -C "$root" --no-print-directory "test-$t" >"$logs/$t.log" 2>&1; then
-    echo "PASS $t"
-  else
-    echo "FAIL $t"
-  fi
+  local t=$1 verdict=FAIL start=$SECONDS
+  make -C "$root" --no-print-directory "test-$t" >"$logs/$t.log" 2>&1 && verdict=PASS
+  echo "$verdict $t $((SECONDS - start))"
 }
 export -f run_one
 export root logs
@@ -27,21 +24,21 @@ results=$(printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
 pass=0
 fail=0
 xfail=0
-while read -r verdict t; do
+while read -r verdict t took; do
   [ -z "$t" ] && continue
   if [ "$verdict" = PASS ]; then
     pass=$((pass + 1))
     if grep -qx "$t" <<<"$known"; then
-      echo "PASS  $t (listed as a known failure; remove it from the list)"
+      echo "PASS  $t $took s (listed as a known failure; remove it from the list)"
     else
-      echo "PASS  $t"
+      echo "PASS  $t $took s"
     fi
   elif grep -qx "$t" <<<"$known"; then
     xfail=$((xfail + 1))
-    echo "KNOWN $t (log: build/logs/$t.log)"
+    echo "KNOWN $t $took s (log: build/logs/$t.log)"
   else
     fail=$((fail + 1))
-    echo "FAIL  $t (log: build/logs/$t.log)"
+    echo "FAIL  $t $took s (log: build/logs/$t.log)"
     tail -n 20 "$logs/$t.log" | sed 's/^/      /'
   fi
 done < <(sort -k2 <<<"$results")
