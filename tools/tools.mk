@@ -1,7 +1,10 @@
 # Tool commands for the make targets: simulator (Poppy), synthesis (gatesyn).
 
 SIM := poppy sim
-SIM_OPTS := --timescale 1ns/1ps
+# Each run keeps to one thread, because the tests already fill every job
+# slot. With its default threads Poppy took about 40 % more CPU time for the
+# same wall time.
+SIM_OPTS := --timescale 1ns/1ps --threads 1 --build-threads 1
 SIM_RANDOM_INIT = --two-state=random:$(2) --two-state-module $(1)
 
 SYNTH := gatesyn
