@@ -12,19 +12,38 @@ include tools/tools.mk
 TESTS :=
 include $(sort $(wildcard dv/tb/*/test.mk))
 
-.PHONY: all ci test lint elab format mutants clean list-tests
+.PHONY: all ci ci-steps test lint elab format mutants clean list-tests
 
 all: ci
 
-# The command the CI runs
-ci: lint elab mutants test formal coverage
+# The command the CI runs. Its steps run side by side in one make, which
+# shares the JOBS slots among their builds and runs, and every step runs to
+# its verdict even when another fails. The steps that hold the longest runs
+# come first.
+CI_STEPS := coverage mutants test formal lint elab
+
+ci:
+	+@$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS)) -k \
+	  --output-sync=recurse ci-steps
+
+ci-steps: $(CI_STEPS)
 
 list-tests:
 	@echo $(TESTS)
 
+# Tests of the top-level benches run longest, so they start first
+TOP_TESTS = $(foreach t,$(TESTS),$(if $(filter rtl/cm_top_sim.f,$($(t).files)),$(t)))
+TEST_LOGS ?= $(BUILD)/logs
+
 test:
-	@mkdir -p $(BUILD)
-	@bash dv/run_tests.sh $(JOBS) $(TESTS)
+	@mkdir -p $(TEST_LOGS)
+	+@bash dv/run_tests.sh $(JOBS) $(TEST_LOGS) $(TOP_TESTS) $(filter-out $(TOP_TESTS),$(TESTS))
+
+# One test of the suite, with its log and a line of verdict and wall time
+test-log-%:
+	@start=$$SECONDS; if $(MAKE) --no-print-directory test-$* >$(TEST_LOGS)/$*.log 2>&1; \
+	  then verdict=PASS; else verdict=FAIL; fi; \
+	  echo "$$verdict $* $$((SECONDS - start))" >>$(TEST_LOGS)/results.txt
 
 test-%:
 	@rm -rf $(BUILD)/$* && mkdir -p $(BUILD)/$*
@@ -59,7 +78,7 @@ elab:
 MUTANT_UNITS := sfe cnd pool hrt rxd ctl txa atc dma msix
 
 mutants:
-	@bash dv/mutants/run.sh $(JOBS) $(MUTANT_UNITS)
+	+@bash dv/mutants/run.sh $(JOBS) $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -2,31 +2,33 @@
 # Runs the named tests in parallel and prints one line per test and a total.
 # Tests listed under "Failing tests" in the known-issues document may fail
 # without failing the suite.
+# Usage: dv/run_tests.sh JOBS LOG_FOLDER TEST...
 set -u
 jobs=$1
-shift
+logs=$2
+shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
-logs=$root/build/logs
 mkdir -p "$logs"
+rm -f "$logs/results.txt"
 known=$(awk '/^Failing tests$/ {on = 1; rules = 0; next}
   on && /^=+$/ {if (++rules == 2) on = 0; next}
   on && /^- ``[a-z0-9_]+``/ {gsub(/^- ``|``.*$/, ""); print}' "$root/doc/known_issues.rst")
 
-run_one() {
-  local t=$1 verdict=FAIL start=$SECONDS
-  make -C "$root" --no-print-directory "test-$t" >"$logs/$t.log" 2>&1 && verdict=PASS
-  echo "$verdict $t $((SECONDS - start))"
-}
-export -f run_one
-export root logs
+# Started from a make with job slots, the runs take their slots from it
+slots=(-j "$jobs")
+[[ "${MAKEFLAGS-}" == *jobserver* ]] && slots=()
+make -C "$root" --no-print-directory "${slots[@]}" TEST_LOGS="$logs" $(printf 'test-log-%s ' "$@")
+ran=$?
 
-results=$(printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
 pass=0
 fail=0
 xfail=0
-while read -r verdict t took; do
-  [ -z "$t" ] && continue
-  if [ "$verdict" = PASS ]; then
+for t in $(printf '%s\n' "$@" | sort); do
+  read -r verdict took < <(awk -v t="$t" '$2 == t {print $1, $3}' "$logs/results.txt" 2>/dev/null)
+  if [ -z "${verdict-}" ]; then
+    fail=$((fail + 1))
+    echo "FAIL  $t (not run)"
+  elif [ "$verdict" = PASS ]; then
     pass=$((pass + 1))
     if grep -qx "$t" <<<"$known"; then
       echo "PASS  $t $took s (listed as a known failure; remove it from the list)"
@@ -35,13 +37,15 @@ while read -r verdict t took; do
     fi
   elif grep -qx "$t" <<<"$known"; then
     xfail=$((xfail + 1))
-    echo "KNOWN $t $took s (log: build/logs/$t.log)"
+    echo "KNOWN $t $took s (log: $logs/$t.log)"
   else
     fail=$((fail + 1))
-    echo "FAIL  $t $took s (log: build/logs/$t.log)"
+    echo "FAIL  $t $took s (log: $logs/$t.log)"
     tail -n 20 "$logs/$t.log" | sed 's/^/      /'
   fi
-done < <(sort -k2 <<<"$results")
+  verdict=
+done
+[ "$ran" -eq 0 ] || echo "the test make stopped with status $ran"
 echo "known failures: $xfail"
 echo "$pass passed, $fail failed"
-[ "$fail" -eq 0 ] && [ $((pass + xfail)) -gt 0 ]
+[ "$ran" -eq 0 ] && [ "$fail" -eq 0 ] && [ $((pass + xfail)) -gt 0 ]

@@ -1,6 +1,7 @@
 # FORMAL PROOFS
-# One SymbiYosys job per .sby file. A proof passes only when sby reports PASS,
-# so a failed, undecided or timed-out proof fails the target.
+# One SymbiYosys job per .sby file, each a target of its own, so that the jobs
+# run side by side in make's job slots. A proof passes only when sby reports
+# PASS, so a failed, undecided or timed-out proof fails the target.
 SBY := sby
 FORMAL_PROOFS := fifo_order pmux_whole arb_fair pool_take errq_kept txa_order
 FORMAL_PROOFS += hrt_once
@@ -22,8 +23,6 @@ true $(foreach size,$(FORMAL_SIZE_$(1)),&& \
 endef
 
 .PHONY: formal formal-faults
-
-ci: formal
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 

@@ -1,16 +1,13 @@
 #!/usr/bin/env bash
 # Applies each mutant of the given units to a copy of the tree and runs its test.
 # Usage: dv/mutants/run.sh JOBS UNIT...
+#        dv/mutants/run.sh --row ROW_FILE (one row of the table, from ROW_FILE)
 set -u
-jobs=$1
-shift
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.txt
 proved=$root/dv/mutants/proved.txt
 work=$root/build/mutants
-rm -rf "$work"
-mkdir -p "$work"
 
 # Replace line LINE of FILE, which must read OLD, by NEW
 apply_py='
@@ -67,18 +64,53 @@ run_row() {
     fi
   fi
 }
-export -f run_row
-export work root waivers proved apply_py
 
+# ONE ROW
+# The run of every row below calls this, one make target per row
+if [ "${1-}" = --row ]; then
+  run_row "$(cat "$2")"
+  exit 0
+fi
+
+# EVERY ROW OF THE UNITS
+jobs=$1
+shift
+rm -rf "$work"
+mkdir -p "$work/rows"
 units_re="^($(IFS='|'; echo "$*"))$"
 rows=$(grep -v '^#' "$table" | awk -F'\t' -v re="$units_re" '$2 ~ re')
 [ -n "$rows" ] || { echo "no mutant rows for: $*"; exit 1; }
-results=$(while IFS= read -r row; do printf '%s\0' "$row"; done <<<"$rows" |
-  xargs -0 -P "$jobs" -I{} bash -c 'run_row "$1"' _ {})
+
+ids=()
+while IFS= read -r row; do
+  id=${row%%$'\t'*}
+  printf '%s\n' "$row" >"$work/rows/$id.tsv"
+  ids+=("$id")
+done <<<"$rows"
+{
+  echo "all: ${ids[*]}"
+  for id in "${ids[@]}"; do
+    printf '%s:\n\t+@bash %s --row %s >%s\n' "$id" "$root/dv/mutants/run.sh" "$work/rows/$id.tsv" "$work/rows/$id.result"
+  done
+} >"$work/rows.mk"
+
+# Started from a make with job slots, the rows take their slots from it
+slots=(-j "$jobs")
+[[ "${MAKEFLAGS-}" == *jobserver* ]] && slots=()
+make -f "$work/rows.mk" --no-print-directory "${slots[@]}" all
+ran=$?
+
+results=$(for id in "${ids[@]}"; do
+  if [ -s "$work/rows/$id.result" ]; then
+    cat "$work/rows/$id.result"
+  else
+    echo "NOTRUN   $id (the row gave no result)"
+  fi
+done)
 sort -k2 <<<"$results"
 killed=$(grep -c '^KILLED' <<<"$results")
 waived=$(grep -c '^WAIVED' <<<"$results")
 proven=$(grep -c '^PROVED' <<<"$results")
 bad=$(grep -cvE '^(KILLED|WAIVED|PROVED)' <<<"$results")
 echo "mutants: $killed killed, $proven proved equivalent, $waived waived, $bad not killed"
-[ "$bad" -eq 0 ]
+[ "$ran" -eq 0 ] && [ "$bad" -eq 0 ]
