@@ -1,15 +1,21 @@
 # Verilator builds of the benches, with line and user coverage
 
 VL := verilator
+VL_GROUPS := 6
 VL_OPTS := --cc --exe --main --timing --assert --timescale 1ns/1ps --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style
-VL_COVER := --coverage-line --coverage-user $(ROOT)/dv/coverage/vl_fatal.cpp -CFLAGS -DVL_USER_FATAL
+  --output-groups $(VL_GROUPS) -Wno-fatal -Wno-lint -Wno-style
+VL_COVER := --coverage-line --coverage-user $(ROOT)/dv/coverage/rtl_only.vlt \
+  $(ROOT)/dv/coverage/vl_fatal.cpp -CFLAGS -DVL_USER_FATAL
 VL_CXX_OPT := -O1
 VL_BIG_LINES := 10000
 VL_TIMEOUT := 3600
 
 # Clear to skip the post checks of the tests where only the counts are wanted
 VL_POST ?= yes
+
+# Set by the coverage run, which puts each test's cov_args ahead of its own
+# plusargs. The first of two equal plusargs is the one a bench reads.
+VL_SHORT ?=
 
 # BENCHES
 # Tests with the same top module and file lists share one build, named by the
@@ -67,5 +73,5 @@ vl-run-%:
 	@rm -rf $(call vl_dir,$*) && mkdir -p $(call vl_dir,$*)
 	$(if $($*.pre),cd $(call vl_dir,$*) && $(call vl_pre,$*))
 	cd $(call vl_dir,$*) && timeout $(VL_TIMEOUT) ../Vbench +verilator+seed+$(or $($*.seed),$(SEED)) \
-	  $(if $($*.random_init),+verilator+rand+reset+2) $($*.args)
+	  $(if $($*.random_init),+verilator+rand+reset+2) $(if $(VL_SHORT),$($*.cov_args)) $($*.args)
 	$(if $(and $(VL_POST),$($*.post)),cd $(call vl_dir,$*) && $($*.post))

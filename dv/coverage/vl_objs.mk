@@ -7,7 +7,12 @@ OPT_GLOBAL := $(VL_CXX_OPT)
 # many minutes for it with any optimisation, so files holding such a function
 # compile at -O0, without the precompiled header, which is valid only at one
 # level.
-VL_BIG_OBJS := $(shell awk '/^VlCoroutine .* [{]$$/ {start = FNR} \
+VL_BIG_SRCS := $(shell awk '/^VlCoroutine .* [{]$$/ {start = FNR} \
   /^[}]$$/ && start {if (FNR - start > $(VL_BIG_LINES)) print FILENAME; start = 0}' *.cpp | sort -u)
+
+# A group file of --output-groups includes others, and one that includes
+# such a file must compile at -O0 as well
+VL_BIG_OBJS := $(VL_BIG_SRCS) $(if $(VL_BIG_SRCS),$(shell grep -l -F \
+  $(foreach f,$(VL_BIG_SRCS),-e '#include "$(f)"') *.cpp))
 $(VL_BIG_OBJS:.cpp=.o): OPT_FAST := -O0
 $(VL_BIG_OBJS:.cpp=.o): VK_PCH_I_FAST := -include $(VM_PREFIX)__pch.h
