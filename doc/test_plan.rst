@@ -592,13 +592,13 @@ its own record and message.
 Cover points
 ============
 
-``make coverage`` is the last step of ``make ci``. It builds every bench under
-Verilator with line and user coverage, runs every test of ``make list-tests``
-on it and merges the counts of all tests. Tests whose benches have the same
-top module and file lists share one build (``msix_table`` runs on the ring
-bench), and the builds and runs share the ``JOBS`` slots in one ``make``.
-The Python post checks are left to ``make test``. Only the files under
-``rtl`` are judged. The target fails when:
+``make coverage`` builds every bench under Verilator with line and user
+coverage, runs every test of ``make list-tests`` on it and merges the counts
+of all tests. Tests whose benches have the same top module and file lists
+share one build (``msix_table`` runs on the ring bench). In ``make ci`` the
+coverage step runs beside the others, and the builds and runs of every step
+share the ``JOBS`` slots of one ``make``. The Python post checks are left to
+``make test``. Only the files under ``rtl`` are judged. The target fails when:
 
 - line or branch coverage of the RTL is below 90%;
 - a cover point of the checkers or of the table below is not hit;
@@ -619,13 +619,44 @@ SRAM macro's behavioural model, the SECDED constant functions (evaluated
 only at elaboration) and the unreachable default arm of the FLR state
 machine. No test is left out.
 
-Under Verilator the test sequence of a top-level bench, with its tasks
-inlined, becomes one C++ coroutine of 25,000 to 100,000 lines. Output
-splitting cannot divide it, and the compiler needs many minutes for it at any
-optimisation level, so a file holding a coroutine longer than 10,000 lines
-compiles at ``-O0``. The rest of the model compiles at ``-O1``, because a test
-runs more than twice as long at ``-O0`` (``ats_basic``). Each test runs under
-a one-hour limit.
+The files under ``dv`` are built without line and branch points
+(``dv/coverage/rtl_only.vlt``), which leaves their cover properties in
+place, and Verilator writes each model as six groups of files
+(``--output-groups``). With both, a top-level bench compiles in about half
+the CPU time it took with bench points and one file per class. Under Verilator the test
+sequence of a top-level bench, with its tasks inlined, becomes one C++
+coroutine of 25,000 to 100,000 lines. Output splitting cannot divide it, and
+the compiler needs many minutes for it at any optimisation level, so a file
+holding a coroutine longer than 10,000 lines compiles at ``-O0``, as does a
+group that includes such a file. The rest of the model compiles at ``-O1``,
+because a test runs more than twice as long at ``-O0`` (``ats_basic``).
+Each test runs under a one-hour limit, and the longest runs start first.
+
+Seven tests run shorter in the coverage run than in ``make test``.
+Their plusargs for the coverage run are set in ``dv/coverage/coverage.mk``
+(or as ``<test>.cov_args`` in a bench's ``test.mk``) and go ahead of the
+test's own, because a bench reads the first of two equal plusargs.
+``make test`` still runs them in full, with every check. The coverage
+figures are those of the shorter runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - in ``make test``
+     - in the coverage run
+   * - ring_mixed_s1 to ring_mixed_s6
+     - 150,000 cycles of mixed ring traffic (``RUN_CYCLES``)
+     - 60,000 cycles
+   * - ring_throughput
+     - a window of 200,000 cycles (``WINDOW``)
+     - 100,000 cycles
+
+The other tests run in full. Shorter runs of rand_s1 to rand_s6 (100,000
+cycles) left a traffic class without a count, shorter runs of ats_random_s1
+to ats_random_s3 crossed no page, and a window of 100,000 cycles failed the
+throughput and fairness bounds of top_throughput and top_fairness, so these
+keep their full length.
 
 The cover points are ``cover property`` statements in
 ``dv/checkers/cm_cover.sv`` and ``dv/checkers/cm_flr_cover.sv``, bound into

@@ -23,9 +23,16 @@ if [ "${#plan[@]}" -eq 0 ]; then
 fi
 
 # BUILD AND RUN
+# Started from a make with job slots, the builds and runs take their slots from it
+slots=(-j "$jobs")
+[[ "${MAKEFLAGS-}" == *jobserver* ]] && slots=()
 TIMEFORMAT="benches built and tests run in %R s, with %U s user and %S s system CPU time"
-time make -C "$root" --no-print-directory -k -j "$jobs" cov-tests BUILD="$build"
-if [ $? -ne 0 ]; then
+time {
+  make -C "$root" --no-print-directory -k "${slots[@]}" cov-builds BUILD="$build"
+  built=$?
+  make -C "$root" --no-print-directory -k "${slots[@]}" cov-tests BUILD="$build"
+}
+if [ $? -ne 0 ] || [ "$built" -ne 0 ]; then
   echo "coverage: a bench did not build"
   status=1
 fi
@@ -82,5 +89,5 @@ python3 "$root/dv/coverage/report.py" "$out/merged.dat" --root "$root" \
   --exclusions "$root/dv/coverage/exclusions.txt" --plan "$root/doc/test_plan.rst" \
   --covers $(grep -l 'cover property' "$root"/dv/checkers/*.sv) --out "$out" \
   --tests $(make -C "$root" -s --no-print-directory list-tests) --runs "${data[@]}" || status=1
-echo "coverage run took $(($(date +%s) - start)) s on $jobs jobs"
+echo "coverage run took $(($(date +%s) - start)) s"
 exit $status
