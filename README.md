@@ -7,9 +7,13 @@ per-function pools. Guests take entropy with held MMIO reads or from DMA
 rings in I/O virtual space, translated through ATS. It is Verilog-2005 for
 ASAP7 at 480 MHz on one clock.
 
-This is release 1.0. Every feature below is built, and no data corruption
+This is release 1.0.1. Every feature below is built, and no data corruption
 or hang is known. The targets it misses, and every weakness found so far,
-are in the known-issues document (`doc/known_issues.rst`).
+are in the known-issues document (`doc/known_issues.rst`). Since 1.0 the
+block has gained a seed port for its CTR_DRBG companion, the TX arbiter
+withdraws taken memory requests of a function that loses bus mastering or
+enters FLR, and a translation completion that meets a sweep's clear is
+discarded as stale. The companion is described below.
 
 ```
  src_bit/valid[3:0] -> cm_sfe -> cm_cnd -> cm_pool <-> cm_hrt --------------------> cm_txa -> TX
@@ -55,8 +59,14 @@ are in the known-issues document (`doc/known_issues.rst`).
 - TX arbiter with credit gating, a posted merge of ring writes, messages
   and invalidate completions, register reads that never pass the posted
   writes they report, and a lane of their own for expired held reads. A
-  ring write, write-back or message whose first beat is not yet taken is
-  withdrawn once ATS enable, bus mastering, an FLR or a mask forbids it.
+  memory request whose first beat has not started on the TX port is
+  withdrawn once bus mastering falls or its function enters FLR, and a
+  translation request also once ATS enable falls, so the FLR bound holds
+  with credits held.
+- A seed port that serves a CTR_DRBG engine from each function's own pool:
+  16 words taken all or nothing, the first 12 delivered, after held reads
+  and before ring entries, with a seed-wanted flag that keeps a starved
+  function active.
 - TLP prefixes answered as unsupported requests, with one completion per
   non-posted request.
 
