@@ -100,9 +100,9 @@ the release steps.
 | line and branch coverage of the RTL, every test under Verilator | 99.8% of lines (3,301 of 3,308), 99.1% of branches (1,350 of 1,362), 36 of 36 cover points hit; 152 of 154 tests pass under Verilator, and `rand_s4` and `rand_s6` fail there on two bench faults (see the known issues) | `make coverage` |
 | mutants, deliberate one-line faults | 30 rows over every unit: 26 killed, 2 proved equivalent (M24, M29), 2 waived (M16, M25) | `make mutants` |
 | whole `make ci` on a clean clone | 3,425 s on 8 cores shared with the layout, equivalence and formal runs of the release steps, 2,050 s of it in `make coverage` | `make ci` |
-| whole design at the slow corner, 480 MHz | met with no negative slack (320,813 cells, 80,360 um^2); worst slack per unit from 30.0 ps (`cm_ctl`) to 482 ps (`cm_sfe`), layout estimate 113 ps to spare | `make synth` |
-| unit netlists equal to their RTL | 10 of 10 units proved, the largest (`cm_dma`, 75,214 cells) in 177 s | `make equiv` |
-| layout, unit by unit, WC and BC corners | 10 of 10 units routed with no DRC error under port budgets that add up across every net; worst setup slack 21.2 ps (`cm_dma`, WC), worst hold slack 10.1 ps (`cm_pool`, BC); every routed netlist proved equal to its RTL (10 of 10) | `make pnr`, `make equiv-routed` |
+| whole design at the slow corner, 480 MHz | met with no negative slack (337,191 cells, 82,762 um^2); worst slack per unit from 27.7 ps (`cm_ctl`) to 431 ps (`cm_sfe`), layout estimate 109 ps to spare | `make synth` |
+| unit netlists equal to their RTL | the five units changed since 1.0 proved again (`cm_pool`, `cm_txa`, `cm_msix`, `cm_atc`, `cm_dma`, the largest with 77,551 cells in 100 s); the other five as proved for 1.0 | `make equiv-unit UNIT=<unit>` |
+| layout, unit by unit, WC and BC corners | from release 1.0, not repeated for the five units changed since: 10 of 10 units routed with no DRC error, worst setup slack 21.2 ps (`cm_dma`, WC), worst hold slack 10.1 ps (`cm_pool`, BC), every routed netlist equal to its RTL | `make pnr`, `make equiv-routed` |
 | whole netlist from an unknown state in the simulator | control outputs known for 200 cycles after a reset from X; the first-proof test passes on the netlist, 21 blocks matched | `make gl` |
 | translation protocol models | three models, no error, largest 1.1 million states in 55 s | `make model` |
 
