@@ -17,6 +17,11 @@ Features not built
 - ``make pnr``, ``make equiv``, ``make equiv-routed`` and ``make gl`` run
   outside CI, as a release step. The layout goes unit by unit (see the
   layout notes in ``pnr/``).
+- The layouts of ``cm_pool``, ``cm_txa``, ``cm_msix``, ``cm_atc`` and
+  ``cm_dma`` were not repeated after the seed port and the withdrawal of
+  taken requests changed them. Their netlists were proved equal to the RTL
+  again and the whole design meets 480 MHz in synthesis, but their routed
+  slack is not known.
 
 Targets not met or not measured
 ===============================
