@@ -184,6 +184,12 @@ the first of them (``msix_table`` uses the ring build), and
 ``make vl-run-<test>`` runs one test with its own arguments and seed. The tests pass there, with these
 limits:
 
+- The sequencer's unit bench (tests ``dseq_*``) stops under Verilator at
+  its first check of the state reads of a generate, which finds none logged
+  for the command, while every ``dseq_*`` test passes in the simulator of
+  ``make test``. The cause is not found. The coverage run leaves these tests
+  out (``dv/coverage/exclusions.txt``) and measures the sequencer through
+  the engine's top-level tests.
 - A bench is rebuilt only when a source under ``rtl`` or ``dv`` changes.
   Two separate ``make`` calls that rebuild one bench at the same time
   collide in its build folder.

@@ -516,6 +516,22 @@ task automatic test_flr();
   cmd(OP_GEN, f, 2);
   settle(f);
 
+  // Two FLRs of one instance three cycles apart
+  cmd(OP_INST, f);
+  settle(f);
+  for (int k = 0; k < 2; k++) begin
+    longint start;
+    vif.flr_req[f] <= 1'b1;
+    @(posedge clk);
+    start = vif.cycle;
+    while (!vif.flr_done[f] && vif.cycle < start + 4000) @(posedge clk);
+    check(vif.flr_done[f], $sformatf("no flr_done[%0d] within 4000 cycles", f));
+    vif.flr_req[f] <= 1'b0;
+    repeat (k == 0 ? 3 : EDGE + 4) @(posedge clk);
+  end
+  cmd(OP_GEN, f, 1);
+  settle(f);
+
   // FLR of a failed instance
   inject_double(f);
   cmd(OP_GEN, f, 1);
