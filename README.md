@@ -95,6 +95,10 @@ the release steps.
 | other VFs' loss after an FLR of the PF, same window | worst VF 3.3%, one block of 30 (limit 10%); FLR 2,058 cycles | `make test-rec_flr_share_pf` |
 | FLRs that catch a ring entry staged, numbered or on the TX port | 37 FLRs, 15 with an entry staged, 2 numbered, 4 on the port; every one done within 1,548 cycles | `make test-rec_flr_inflight`, `make test-rec_flr_inflight_ats` |
 | FLR of a VF whose dropped entry waits behind another VF's write, posted credits held up to 9,000 cycles | 534 cycles at most | `make test-rec_flr_queued_drop`, `make test-rec_flr_queued_drop_late` |
+| FLR, bus mastering fall and ATS enable fall with a TLP taken and held, posted and non-posted credits held 10,000 cycles | FLR done in 518 cycles, no held TLP of the function on the wire | `make test-rec_taken_held` |
+| early FLRs of VFs with MSI-X messages held by credits | 518 to 2,057 cycles (4,510 before the withdrawal) | `make test-rec_msix_early_late` |
+| seed port: slowest answer on empty pools, FLR with a seed waiting, retry after EMPTY with the seed-wanted flag | 1,538 cycles (bound 2,000); RESET 3 cycles after `flr_req`; retry answered in 31 cycles | `make test-top_seed_bound`, `make test-top_seed_flr`, `make test-top_seed_wanted` |
+| output rate with seeds asked for beside 31 reading functions | 0.956 bits per cycle (target 0.95) | `make test-top_seed_throughput` |
 | random test, every traffic class at once | 6 seeds of 250,000 cycles, the three correctness properties checked throughout | `make test-rand_s1` to `make test-rand_s6` |
 | formal proofs | 9 proofs in CI, 7 full (FIFO order, posted merge, arbiter fairness, pool takes, error queue, invalidation drain, one block 0 per source) and 2 bounded (read ordering at 15 cycles, held-read identity at 9); the cache clear proof, bounded at 16 cycles, runs outside CI; each of the 10 fails on its planted fault | `make formal`, `make formal-atc_clear`, `make formal-faults` |
 | line and branch coverage of the RTL, every test under Verilator | 99.8% of lines (3,301 of 3,308), 99.1% of branches (1,350 of 1,362), 36 of 36 cover points hit; 152 of 154 tests pass under Verilator, and `rand_s4` and `rand_s6` fail there on two bench faults (see the known issues) | `make coverage` |
