@@ -147,14 +147,19 @@ interface specification is `doc/drbg_interface.rst`, and software includes
 
 | figure | value | make target |
 |---|---|---|
-| engine tests | 19 top-level tests and 27 unit tests pass; every generate of every test recomputed by an independent CTR_DRBG in Python | `make test` |
+| engine tests | 19 top-level, 4 integration and 27 unit tests pass; every generate of every test recomputed by an independent CTR_DRBG in Python | `make test` |
+| formal proofs of the engine | response unit (no interleaving, every entry out once) and seed fetch (request and buffer limits, every request ends), both full, each failing on its planted fault | `make formal-drsp_whole`, `make formal-dseed_limits` |
 | output, every instance issuing 256-block generates | 126.5 bits per cycle over 200,000 cycles (target 121.6) | `make test-drbg_throughput` |
 | output, one instance with its next command queued | 115.0 bits per cycle (target 112) | `make test-drbg_single` |
 | first beat after the command, engine idle | 30 cycles at most (target 64) | `make test-drbg_latency` |
 | starts of other instances before a waiting command | 32 at most (target 33) | `make test-drbg_fair` |
 | `flr_req` to `flr_done` | 18 cycles at most (target 64) | `make test-drbg_flr_bound` |
-| mutants | 30 rows over the seven units, see the known issues for their state | `make mutants` |
+| mutants | 30 rows over the seven units: 24 killed, 6 proved equivalent | `make mutants` |
 | synthesis at the slow corner, 480 MHz | met, 185,435 cells, 27,754 um^2, worst unit slack 45.8 ps (`cm_dseed`) | `make synth-drbg` |
+| Chamomile-EP and the engine joined at the seed port: every seed 12 words of its own function's pool, used once | 101 seeds followed to their pools, 11,508 blocks recomputed | `make test-integ_seed_owner` |
+| weight-1 VF seeding beside 31 saturating VFs | first instantiate NO_ENTROPY, the retry answered 31 cycles after its request | `make test-integ_low_weight` |
+| ring VF at cap 2 alternating ring entries and reseeds | both keep moving in every 10,000-cycle slice; a reseed may end NO_ENTROPY at the seed deadline | `make test-integ_ring_cap2` |
+| EP output with all 33 instances instantiated and reseeding at the default interval | 1.001 bits per cycle over 200,000 cycles (target 0.95); the interval is not reached in the window, so no seed falls inside it | `make test-integ_throughput` |
 
 Chamomile-EP's side of the seed port takes 16 words of the function's pool,
 all or nothing, and delivers the first 12. With the seed port idle every
