@@ -174,18 +174,20 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall`, slang and Verible formatting on the
-whole design), `make elab` (the synthesis tool's structural check of the
-whole design), `make mutants` (all 30 rows of `dv/mutants/mutants.tsv`),
-`make test` (every unit and top-level test, with assertions on),
-`make formal` (the SymbiYosys proofs) and `make coverage` (every test
+It runs `make lint` (Verilator `-Wall`, slang and Verible formatting on
+both top levels), `make elab` (the synthesis tool's structural check of
+both), `make mutants` (all 61 rows of `dv/mutants/mutants.tsv`),
+`make test` (every unit, top-level and integration test, with assertions
+on), `make formal` (the SymbiYosys proofs) and `make coverage` (every test
 again under Verilator, with line, branch and cover-point coverage of the
-RTL, see the test plan). A single test runs with `make test-<name>`, and
+RTL, see the test plan). The six steps run side by side in one make, which
+shares the job slots among them, and each runs to its verdict even when
+another fails. A single test runs with `make test-<name>`, and
 `make list-tests` names them. `make vl-<prefix>` and `make vl-run-<test>`
 build and run a bench under Verilator.
 
-The release steps run outside CI: `make synth` (the whole design at full
-size), `make equiv` (each unit's netlist against its RTL), `make pnr`
+The release steps run outside CI: `make synth` and `make synth-drbg` (each
+top level at full size), `make equiv` (each unit's netlist against its RTL), `make pnr`
 (layout unit by unit, see `pnr/README.rst`), `make equiv-routed`,
 `make gl` (the whole netlist from an unknown state, then the first-proof
 test on it), `make formal-atc_clear` (the bounded clear proof of the
@@ -193,7 +195,8 @@ translation cache, about ten minutes), `make formal-faults` (each proof
 against its planted fault) and `make model` (the protocol models).
 
 The tools behind these targets, and their versions, are described in
-`tools/README.rst`. The interface specification is `doc/interface.rst`,
-software includes `include/cm_regs.h`, and `doc/test_plan.rst`,
+`tools/README.rst`. The interface specifications are `doc/interface.rst`
+and `doc/drbg_interface.rst`, software includes `include/cm_regs.h` and
+`include/cm_drbg_regs.h`, and `doc/test_plan.rst`,
 `doc/known_issues.rst` and `doc/design_review.rst` hold the test plan,
 the open issues and the design review.
