@@ -78,7 +78,7 @@ the release steps.
 
 | figure | value | make target |
 |---|---|---|
-| tests | 154 passed, 0 failed, 0 known failures | `make test` |
+| tests, both top levels and the integration bench | 220 passed, 0 failed, 0 known failures | `make test` |
 | delivered blocks matching SHA-256 of a logged window | every block of every test; 21 of 21 in the first proof (PF and VF 1, one source) | `make test-top_first_proof` |
 | output rate, four healthy sources, 33 functions reading | 0.973 bits per cycle over 200,000 cycles (target 0.95) | `make test-top_throughput` |
 | output rate, every VF ring-fed, ATS off | 0.973 bits per cycle | `make test-ring_throughput` |
@@ -100,10 +100,10 @@ the release steps.
 | seed port: slowest answer on empty pools, FLR with a seed waiting, retry after EMPTY with the seed-wanted flag | 1,538 cycles (bound 2,000); RESET 3 cycles after `flr_req`; retry answered in 31 cycles | `make test-top_seed_bound`, `make test-top_seed_flr`, `make test-top_seed_wanted` |
 | output rate with seeds asked for beside 31 reading functions | 0.956 bits per cycle (target 0.95) | `make test-top_seed_throughput` |
 | random test, every traffic class at once | 6 seeds of 250,000 cycles, the three correctness properties checked throughout | `make test-rand_s1` to `make test-rand_s6` |
-| formal proofs | 9 proofs in CI, 7 full (FIFO order, posted merge, arbiter fairness, pool takes, error queue, invalidation drain, one block 0 per source) and 2 bounded (read ordering at 15 cycles, held-read identity at 9); the cache clear proof, bounded at 16 cycles, runs outside CI; each of the 10 fails on its planted fault | `make formal`, `make formal-atc_clear`, `make formal-faults` |
-| line and branch coverage of the RTL, every test under Verilator | 99.8% of lines (3,301 of 3,308), 99.1% of branches (1,350 of 1,362), 36 of 36 cover points hit; 152 of 154 tests pass under Verilator, and `rand_s4` and `rand_s6` fail there on two bench faults (see the known issues) | `make coverage` |
-| mutants, deliberate one-line faults | 30 rows over every unit: 26 killed, 2 proved equivalent (M24, M29), 2 waived (M16, M25) | `make mutants` |
-| whole `make ci` on a clean clone | 3,425 s on 8 cores shared with the layout, equivalence and formal runs of the release steps, 2,050 s of it in `make coverage` | `make ci` |
+| formal proofs | 11 proofs in CI, 9 full (FIFO order, posted merge, arbiter fairness, pool takes, error queue, invalidation drain, one block 0 per source, and the engine's response unit and seed fetch) and 2 bounded (read ordering at 15 cycles, held-read identity at 9); the cache clear proof, bounded at 16 cycles, runs outside CI; each fails on its planted fault | `make formal`, `make formal-atc_clear`, `make formal-faults` |
+| line and branch coverage of the RTL of both top levels, every test under Verilator | 99.7% of lines (5,178 of 5,196), 99.0% of branches (2,228 of 2,251), 46 of 46 cover points hit; the 8 tests of the sequencer bench are left out because that bench stops under Verilator (see the known issues), every other test passes there | `make coverage` |
+| mutants, deliberate one-line faults | 61 rows over every unit of both top levels: 51 killed, 8 proved equivalent (M24, M29, M33, M34, M37, M48, M57, M58), 2 waived (M16, M25) | `make mutants` |
+| whole `make ci` on a clean clone | 1,378 s restricted to 6 cores of the 8, 1,377 s of it in the coverage step; 2,625 s restricted to 2 cores on the tree before the CTR_DRBG companion joined CI | `make ci` |
 | whole design at the slow corner, 480 MHz | met with no negative slack (337,191 cells, 82,762 um^2); worst slack per unit from 27.7 ps (`cm_ctl`) to 431 ps (`cm_sfe`), layout estimate 109 ps to spare | `make synth` |
 | unit netlists equal to their RTL | the five units changed since 1.0 proved again (`cm_pool`, `cm_txa`, `cm_msix`, `cm_atc`, `cm_dma`, the largest with 77,551 cells in 100 s); the other five as proved for 1.0 | `make equiv-unit UNIT=<unit>` |
 | layout, unit by unit, WC and BC corners | from release 1.0, not repeated for the five units changed since: 10 of 10 units routed with no DRC error, worst setup slack 21.2 ps (`cm_dma`, WC), worst hold slack 10.1 ps (`cm_pool`, BC), every routed netlist equal to its RTL | `make pnr`, `make equiv-routed` |
