@@ -60,6 +60,15 @@ Targets not met or not measured
   block in so short a window even without the FLR. In the PF FLR run seven
   VFs lost their only block of that short window.
 
+- ``make ci`` on a clean clone took 1,378 s restricted to 6 of the 8 cores,
+  and 2,625 s restricted to 2 cores on the tree before the CTR_DRBG engine
+  joined CI. The engine adds about 66 tests and seven Verilator builds, and
+  a two-core run of the final tree was not finished before this landing, so
+  its time against the 60 minutes asked for two cores is not known. The
+  coverage step is the longest (1,377 s of the six-core run), and its
+  longest runs (``rec_flr_share``, ``rec_flr_share_pf``, ``ats_dr10``) have
+  no shorter form for the coverage run.
+
 Weaknesses
 ==========
 
