@@ -62,7 +62,7 @@ Targets not met or not measured
 
 - ``make ci`` on a clean clone took 1,378 s restricted to 6 of the 8 cores,
   and 2,625 s restricted to 2 cores on the tree before the CTR_DRBG engine
-  joined CI. The engine adds about 66 tests and seven Verilator builds, and
+  joined CI. The engine and the seed port add 60 tests and seven Verilator builds, and
   a two-core run of the final tree was not finished before this landing, so
   its time against the 60 minutes asked for two cores is not known. The
   coverage step is the longest (1,377 s of the six-core run), and its
