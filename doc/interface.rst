@@ -171,10 +171,11 @@ On TX, once ``tx_sop`` has been presented the beats of that TLP follow with
 ``tx_valid`` high until ``tx_eop``. ``tx_ready`` may stall any beat. The
 controller sends TLPs in the order it accepts them.
 
-On RX, ``rx_ready`` is low during reset. After ``rst_n`` is released, the
-block builds its requester-ID table and then raises ``rx_ready`` and
-``rx_np_ok``, within 40 cycles. From then on ``rx_ready`` drops only for
-stalls of at most 8 cycles, and never because TX is stalled.
+On RX, ``rx_valid`` may be low between the beats of a TLP. ``rx_ready`` is
+low during reset. After ``rst_n`` is released, the block builds its
+requester-ID table and then raises ``rx_ready`` and ``rx_np_ok``, within 40
+cycles. From then on ``rx_ready`` drops only for stalls of at most 8 cycles,
+and never because TX is stalled.
 
 rx_np_ok
 --------
@@ -182,8 +183,9 @@ rx_np_ok
 ``rx_np_ok`` low means the block will take no further non-posted request
 (memory reads and every other non-posted type). The controller samples it
 before it starts a TLP and may already have committed up to two non-posted
-TLPs, so the block accepts two more after ``rx_np_ok`` falls. Posted requests
-and completions always flow while ``rx_np_ok`` is low.
+TLPs, so the block accepts up to two non-posted TLPs whose header beat is
+taken in or after the first cycle in which ``rx_np_ok`` is low. Posted
+requests and completions always flow while ``rx_np_ok`` is low.
 
 Credits
 -------
@@ -267,7 +269,9 @@ Noise sources
 -------------
 
 ``src_bit[s]`` is a raw sample of source s and counts only in a cycle with
-``src_valid[s]`` high. A source may give a sample every cycle.
+``src_valid[s]`` high. A source may give a sample every cycle. After
+``rst_n`` rises, samples count from the one taken at the third rising edge of
+``clk``.
 
 TLPs
 ====
@@ -357,7 +361,8 @@ address bits are the offset. The PF BAR0 is 64 KiB and a VF BAR0 16 KiB.
      - PF global registers (PF only)
      - 1 or 2 DW
 
-Reserved bits read 0 and ignore writes. An offset with no register is
+Reserved bits read 0 and ignore writes. A write to an RO register or field is
+ignored, and no error is reported. An offset with no register is
 unmapped and answered with UR. In a 2-DW access each DW goes to its own
 register. A write updates only bytes whose byte enable is set. Counters are
 32 bits and wrap.
@@ -746,7 +751,7 @@ Specification layout.
      - PBA
      - RO
      - 0
-     - bit v pending; writes are ignored
+     - bit v pending
    * - 0x3004
      - PBA high
      - RO
@@ -899,7 +904,9 @@ when its source leaves HEALTHY, when both block buffers of its source are
 still held as one of its blocks starts, or when it is quarantined. A
 quarantined window is counted in SRC_QUARS and a window without a buffer or
 tag slot in SRC_DROPS. A partial window discarded by PF recover before any
-of it was handed over is not counted.
+of it was handed over is not counted. One cut after its first block reached
+the conditioner is counted in SRC_QUARS, and the ports do not show when that
+block is taken.
 
 No digest leaves the conditioner before its known-answer test passes. The
 test runs after reset and on CND_CTRL. A failure stops delivery until a rerun
@@ -957,7 +964,8 @@ already issued finish and a refill already writing commit, cancels refill
 words whose digest has not reached the write stage (the digest goes to
 another function), resets the pointers and then sweeps. Held reads and seed
 requests waiting on the pool stay waiting and complete at their deadline or
-when refill resumes.
+when refill resumes. A POOL_ZERO write applies to every window read that
+arrives after it on RX.
 
 Seeds
 -----
@@ -1036,9 +1044,9 @@ An EMPTY at the deadline sets the function's seed-wanted flag. The flag
 keeps the function active, with its deficit, until its pool holds 16 words,
 and an FLR or zeroize of the function clears it. A low-weight function whose
 neighbours saturate may not collect 16 words within one deadline, and the
-flag lets it go on collecting its share after the EMPTY, so that the
-engine's retry is served at once. The other refusals and an EMPTY for a
-double error leave the flag unchanged.
+flag lets it go on collecting its share after the EMPTY, so that the pool
+may already hold 16 words when the engine retries. The other refusals and an
+EMPTY for a double error leave the flag unchanged.
 
 Health is judged only when a request is held. A request held while a source
 is HEALTHY is served from the pool even if every source fails afterwards, and
@@ -1303,7 +1311,8 @@ Ordering
 
 - Posted TLPs leave in the order they were enqueued.
 - A register-read completion leaves after every posted TLP enqueued before
-  the read reached the register bus.
+  the read reached the register bus, and a UR or CA completion made by RX
+  decode after every posted TLP enqueued before its request was decoded.
 - Entropy-window completions and translation requests are not held behind
   posted TLPs.
 - Completions of expired held reads go ahead of every other TLP not yet
@@ -1523,10 +1532,15 @@ reported once.
   completion or message is dropped and reported the same way.
 - Translation completions and invalidate requests with EP set or a length
   that does not match their data are dropped and reported. An invalidate
-  request to a function that does not exist is an unsupported request.
-- The FLR part of the function check applies to requests. A translation
-  completion for a function in FLR gets no unsupported-request report (see
-  "Where requests meet").
+  request to a function that does not exist or is in FLR is an unsupported
+  request and gets no invalidate completion.
+- The function check applies to requests only, so a translation completion
+  for a function that does not exist or is in FLR goes to the translation
+  cache with no unsupported-request report. For a function in FLR see "Where
+  requests meet". For a function that does not exist the completion matches
+  no request and is reported as an unexpected completion of that function,
+  with its header, unless it answers a request sent before VF Enable fell
+  that is still waiting, in which case it is stale.
 - The Cpl UR of a malformed request may carry any byte count and lower
   address.
 
