@@ -474,7 +474,8 @@ with cause 1 and instance 33 is given, and every command that is not a
 BAD_COMMAND is refused FAILED. Writing 1 to CTRL.KAT_RUN reruns the self-test
 when the engine is idle (STATUS.IDLE) in the cycle after the write, and is
 ignored otherwise. A command whose last beat is taken in that cycle makes the
-engine busy. A read of STATUS taken in the cycle after a KAT_RUN write that
+engine busy. STATUS.IDLE rises two cycles after ``cmd_ready`` at the end of a
+self-test. A read of STATUS taken in the cycle after a KAT_RUN write that
 starts a rerun already shows SELFTEST_BUSY. During a rerun ``cmd_ready`` and
 ``seed_rsp_ready`` are low and instance states are kept. A rerun that passes
 clears ``kat_fail``.
