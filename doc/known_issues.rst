@@ -14,6 +14,8 @@ A test listed here may fail without failing ``make test`` or
 Features not built
 ==================
 
+- The error-containing multi-host PCIe fan-out companion that the
+  requirements ask for is not built. It has no RTL and no specification yet.
 - ``make pnr``, ``make equiv``, ``make equiv-routed`` and ``make gl`` run
   outside CI, as a release step. The layout goes unit by unit (see the
   layout notes in ``pnr/``).
@@ -27,14 +29,18 @@ Targets not met or not measured
 ===============================
 
 - Fairness (3% of the weighted share over 200,000 cycles): the pool manager
-  grants whole blocks, so a VF can end up to one grant from its share. That
-  is within 3% only for shares of 33.3 blocks or more (1/0.03) when
-  read-fed, and 66.7 blocks or more (one ring entry of two blocks, 2/0.03)
-  when ring-fed. In ``make test-top_fairness`` (760 blocks, weights 1 to 8)
-  the VFs of weights 7 and 8 (shares of 36.9 and 42.2 blocks) stay within
-  1.84%. 8 of the 24 VFs of weights 1 to 6, whose shares are 5.3 and 10.6
-  blocks, miss 3% by 4.2% to 5.3% (design review, DR15). Every VF ends
-  within 0.78 blocks of its share, and the test asserts one block.
+  grants whole blocks, so over a window that starts when every VF starts
+  demanding, a VF can end up to one grant from its share. A window that
+  starts mid-run also carries each VF's deficit at its start, which can add
+  up to about one more grant. One grant is within 3% only for shares of 33.3
+  blocks or more (1/0.03) when read-fed, and 66.7 blocks or more (one ring
+  entry of two blocks, 2/0.03) when ring-fed. ``make test-top_fairness`` and
+  ``make test-ring_throughput`` start every VF at reset. In
+  ``make test-top_fairness`` (760 blocks, weights 1 to 8) the VFs of weights
+  7 and 8 (shares of 36.9 and 42.2 blocks) stay within 1.84%. 8 of the 24
+  VFs of weights 1 to 6, whose shares are 5.3 and 10.6 blocks, miss 3% by
+  4.2% to 5.3% (design review, DR15). Every VF ends within 0.78 blocks of
+  its share, and the test asserts one block.
 - With every VF ring-fed (``make test-ring_throughput``) each share is 23.8
   blocks, so 3% is 0.7 blocks, less than one entry. 4 of the 32 VFs end 1.75
   blocks (7.4%) short, and every VF ends within one entry, which the test

@@ -83,7 +83,7 @@ the release steps.
 | output rate, four healthy sources, 33 functions reading | 0.973 bits per cycle over 200,000 cycles (target 0.95) | `make test-top_throughput` |
 | output rate, every VF ring-fed, ATS off | 0.973 bits per cycle | `make test-ring_throughput` |
 | output rate, every VF ring-fed, ATS on, translation latency 2,000 cycles | 0.973 bits per cycle | `make test-ats_throughput` |
-| fairness, 32 VFs at weights 1 to 8, read-fed | every VF within 0.78 blocks of its weighted share (bound one block); within 1.84% for every share of 33.3 blocks or more; 8 smaller shares miss 3% | `make test-top_fairness` |
+| fairness, 32 VFs at weights 1 to 8, read-fed, every VF reading from reset | every VF within 0.78 blocks of its weighted share (bound one block); within 1.84% for every share of 33.3 blocks or more; 8 smaller shares miss 3%; a window that starts mid-run carries each VF's deficit at its start, up to about one more grant | `make test-top_fairness` |
 | fairness, every VF ring-fed | every VF within one entry of its share; 4 VFs miss 3% by 7.4% (shares of 23.8 blocks) | `make test-ring_throughput` |
 | idle VF's share released | 755 cycles (target 2,000) | `make test-top_idle_release` |
 | held read, arrival to first completion beat, 32 reads expiring together | 1,666 cycles (bound 2,000); 1,763 at the edge of the credit condition | `make test-top_read_bound`, `make test-top_read_bound_edge` |
