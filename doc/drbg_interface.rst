@@ -659,7 +659,7 @@ The engine is seven units. Signals between units are named
 ``<source>_<destination>_<name>``. Every unit takes ``clk`` and the
 synchronized reset ``rst_n``.
 
-.. code-block:: none
+.. code::
 
     cmd -> cm_dcmd -> cm_dseq -> cm_daes (15 stages) -> cm_dseq -> cm_drsp -> rsp
              ^ |         |  ^                             |
@@ -978,7 +978,7 @@ pipeline. Its fields, from bit 0:
        block
 
 FLR in the sequencer
-~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^
 
 From the cycle ``flr_req[f]`` rises we start, issue and load nothing for f.
 In that cycle and every later one of the FLR, ``dseq_dcmd_start_valid``,
