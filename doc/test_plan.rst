@@ -32,14 +32,17 @@ arbiter also have small benches that drive their ports directly.
    * - pool manager
      - pool_drr, pool_cap_b2b, pool_wait_refill, pool_zero_race, pool_ecc,
        pool_starve, pool_ring_cap, pool_flr_pair, pool_ring_race, pool_reset,
-       pool_seed
+       pool_seed, pool_seed_refusal_wait
      - refill shares against an SV model, caps, level after commit, zeroize
        races, single and double errors, the review cases R1, R3 and R5, a
        ring take racing a held read's claim at ten offsets; seeds against
        the word model (the first 12 of 16 words in beat order), a seed held
        back by a held-read claim, a second request, the deadline, the
        seed-wanted flag filling a pool to 16 words and no further, FLR,
-       a double error, no healthy source, FN_SEEDS and FN_WORDS
+       a double error, no healthy source, FN_SEEDS and FN_WORDS; requests
+       offered back to back while a refusal of each status waits for
+       ``seed_rsp_ready`` or behind an OK answer, with ``seed_req_ready``
+       low until the refusal's beat is taken
    * - source front end
      - sfe_basic, sfe_faults, sfe_recover, sfe_fail_recover, sfe_full,
        sfe_reset, sfe_reset_s3, sfe_cutoffs

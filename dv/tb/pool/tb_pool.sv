@@ -1152,6 +1152,235 @@ module tb_pool;
     end
   endtask
 
+  // REFUSALS WAITING FOR THE PORT
+  // Every request taken is judged here by the rules of the seed port. Once a
+  // refused request is taken, seed_req_ready must stay low up to and
+  // including the cycle in which the port takes its beat.
+  bit intake_watch;
+  bit intake_held[NFUNC];
+  bit intake_held_gen[NFUNC];
+  longint intake_held_cycle[NFUNC];
+  bit [1:0] intake_done_status[NFUNC];  // answer of the last held request
+  longint intake_done_latency[NFUNC];
+  int refused_func[$];  // refused requests not yet answered, oldest first
+  bit refused_gen[$];
+  bit [1:0] refused_status[$];
+  int refused_taken;
+  int refused_stalls;  // cycles in which a refusal beat waited for seed_rsp_ready
+
+  function automatic bit any_source_healthy();
+    for (int s = 0; s < 4; s++) if (sfe_src_state[2*s+:2] == 2'd1) return 1;
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && intake_watch) begin
+      if (refused_func.size() != 0) begin
+        checks++;
+        if (seed_req_ready)
+          fail($sformatf("seed_req_ready high while the refusal of pool %0d waits",
+                         refused_func[0]));
+        if (seed_rsp_valid && !seed_rsp_ready && seed_rsp_instance == refused_func[0] &&
+            seed_rsp_status != SEED_OK)
+          refused_stalls++;
+      end
+
+      // Answers
+      if (seed_rsp_valid && seed_rsp_ready && seed_rsp_last) begin
+        automatic int f = seed_rsp_instance;
+        checks++;
+        if (refused_func.size() != 0 && refused_func[0] == f) begin
+          if (seed_rsp_status != refused_status[0] || seed_rsp_gen != refused_gen[0])
+            fail($sformatf("refusal of pool %0d is status %0d gen %0d, expected %0d gen %0d", f,
+                           seed_rsp_status, seed_rsp_gen, refused_status[0], refused_gen[0]));
+          void'(refused_func.pop_front());
+          void'(refused_gen.pop_front());
+          void'(refused_status.pop_front());
+        end else if (f < NFUNC && intake_held[f]) begin
+          if (seed_rsp_gen != intake_held_gen[f])
+            fail($sformatf("held request of pool %0d answered with gen %0d", f, seed_rsp_gen));
+          intake_held[f] = 0;
+          intake_done_status[f] = seed_rsp_status;
+          intake_done_latency[f] = cycle - intake_held_cycle[f];
+        end else begin
+          fail($sformatf("answer %0d of pool %0d with no request open", seed_rsp_status, f));
+        end
+      end
+
+      // Requests, judged in the order of the rules
+      if (seed_req_valid && seed_req_ready) begin
+        automatic int f = seed_req_instance;
+        automatic bit [1:0] status = SEED_OK;
+        if (f >= NFUNC || ctl_flr_busy[f]) status = SEED_RESET;
+        else if (intake_held[f]) status = SEED_EMPTY;
+        else if (!any_source_healthy()) status = SEED_UNHEALTHY;
+        if (status == SEED_OK) begin
+          intake_held[f] = 1;
+          intake_held_gen[f] = seed_req_gen;
+          intake_held_cycle[f] = cycle;
+        end else begin
+          refused_func.push_back(f);
+          refused_gen.push_back(seed_req_gen);
+          refused_status.push_back(status);
+          refused_taken++;
+        end
+      end
+    end
+  end
+
+  // Sends one request and returns once it is taken
+  task automatic seed_send(int f);
+    @(negedge clk);
+    seed_gen[f] = !seed_gen[f];
+    seed_req_valid = 1;
+    seed_req_instance = f;
+    seed_req_gen = seed_gen[f];
+    do @(posedge clk); while (!seed_req_ready);
+    @(negedge clk);
+    seed_req_valid = 0;
+  endtask
+
+  // Offers requests of one function back to back for a number of cycles
+  task automatic seed_offer(int f, int cycles);
+    @(negedge clk);
+    seed_gen[f] = !seed_gen[f];
+    seed_req_valid = 1;
+    seed_req_instance = f;
+    seed_req_gen = seed_gen[f];
+    repeat (cycles) begin
+      @(posedge clk);
+      if (seed_req_ready) begin
+        @(negedge clk);
+        seed_gen[f] = !seed_gen[f];
+        seed_req_gen = seed_gen[f];
+      end else begin
+        @(negedge clk);
+      end
+    end
+    seed_req_valid = 0;
+  endtask
+
+  task automatic wait_held(int f, int timeout);
+    int waited = 0;
+    while (intake_held[f] && waited < timeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (intake_held[f]) fail($sformatf("held request of pool %0d not answered", f));
+  endtask
+
+  // Stalls the port, offers requests of f back to back, and frees the port
+  // after 10 cycles, inside the 16 cycles a refusal may take
+  task automatic refusals_on_stalled_port(int f, string what);
+    int taken_before = refused_taken;
+    int stalls = refused_stalls;
+    @(negedge clk);
+    seed_rsp_ready = 0;
+    fork
+      seed_offer(f, 30);
+      begin
+        repeat (10) @(negedge clk);
+        checks++;
+        if (refused_taken - taken_before != 1)
+          fail($sformatf("%s: %0d requests taken on a stalled port, expected 1", what,
+                         refused_taken - taken_before));
+        seed_rsp_ready = 1;
+      end
+    join
+    repeat (10) @(posedge clk);
+    checks += 3;
+    if (refused_stalls == stalls) fail($sformatf("%s: no refusal waited on the port", what));
+    if (refused_taken - taken_before < 2)
+      fail($sformatf("%s: intake did not reopen after the refusal", what));
+    if (refused_func.size() != 0) fail($sformatf("%s: refusals not answered", what));
+    $display("seed_refusal_wait: %s: %0d refusals", what, refused_taken - taken_before);
+  endtask
+
+  task automatic test_seed_refusal_wait();
+    int a = 5;
+    int b = 8;
+    int taken_before;
+
+    // Two seeds' worth of words in pool b and none in pool a
+    hrt_pool_wait[b] = 1;
+    source_on = 1;
+    wait_level(b, 32, 20000);
+    source_on = 0;
+    hrt_pool_wait[b] = 0;
+    repeat (50) @(posedge clk);
+    intake_watch = 1;
+
+    // A request of a is held on its empty pool, so every further request of
+    // a is refused EMPTY
+    seed_send(a);
+    repeat (5) @(posedge clk);
+    refusals_on_stalled_port(a, "EMPTY, seed_rsp_ready low");
+
+    // The refusal waits behind the three beats of an OK answer of b. In the
+    // first pass the port stalls again once the OK answer has gone.
+    for (int pass = 0; pass < 2; pass++) begin
+      seed_send(b);
+      @(negedge clk);
+      seed_rsp_ready = 0;
+      do @(posedge clk); while (!(seed_rsp_valid && seed_rsp_instance == b));
+      taken_before = refused_taken;
+      fork
+        seed_offer(a, 30);
+        begin
+          repeat (4) @(negedge clk);
+          seed_rsp_ready = 1;
+          repeat (3) @(negedge clk);
+          if (pass == 0) begin
+            seed_rsp_ready = 0;
+            repeat (4) @(negedge clk);
+            seed_rsp_ready = 1;
+          end
+          checks++;
+          if (refused_taken - taken_before != 1)
+            fail($sformatf("pass %0d: %0d requests taken before the refusal left, expected 1",
+                           pass, refused_taken - taken_before));
+        end
+      join
+      repeat (10) @(posedge clk);
+      wait_held(b, 100);
+      checks += 2;
+      if (intake_done_status[b] != SEED_OK)
+        fail($sformatf("pass %0d: seed of pool %0d answered %0d", pass, b, intake_done_status[b]));
+      if (refused_func.size() != 0) fail($sformatf("pass %0d: refusals not answered", pass));
+      $display("seed_refusal_wait: behind an OK answer, pass %0d: %0d refusals", pass,
+               refused_taken - taken_before);
+    end
+
+    // The held request ends EMPTY at its deadline
+    wait_held(a, 2000);
+    checks++;
+    if (intake_done_status[a] != SEED_EMPTY || intake_done_latency[a] < SEED_DEADLINE ||
+        intake_done_latency[a] > 2000)
+      fail($sformatf("held request of pool %0d answered %0d after %0d cycles", a,
+                     intake_done_status[a], intake_done_latency[a]));
+
+    // The other refusals
+    sfe_src_state = 8'hFE;
+    repeat (3) @(posedge clk);
+    refusals_on_stalled_port(12, "UNHEALTHY");
+    sfe_src_state = 8'h55;
+    repeat (3) @(posedge clk);
+    refusals_on_stalled_port(40, "RESET, instance 40");
+    ctl_flr_busy[9] = 1;
+    zeroizing[9] = 1;
+    pool_q[9].delete();
+    refusals_on_stalled_port(9, "RESET, function in FLR");
+    while (!pool_flr_done[9]) @(posedge clk);
+    ctl_flr_busy[9] = 0;
+    zeroizing[9] = 0;
+    write_addr[9] = 0;
+
+    repeat (20) @(posedge clk);
+    reg_expect(b, FN_SEEDS, seeds_ok[b], "FN_SEEDS");
+    checks++;
+    if (seeds_ok[b] != 2) fail($sformatf("pool %0d gave %0d seeds, expected 2", b, seeds_ok[b]));
+  endtask
+
   // RING TAKE AGAINST A HELD-READ CLAIM
   // A modelled tracker decides to serve a 15-word read at every offset from
   // three cycles before to six cycles after a ring request, on the level it
@@ -1411,6 +1640,7 @@ module tb_pool;
       "ring_race": test_ring_race();
       "reset": test_reset();
       "seed": test_seed();
+      "seed_refusal_wait": test_seed_refusal_wait();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
