@@ -435,6 +435,17 @@ Faults found in the released block, with the tests that showed them.
        new test starts. CND_STATUS bit 3 still falls at the write.
      - named_kat_drain, and the conditioner checker asserts the flag while
        a digest is offered
+   * - A4
+     - A refusal freed the seed intake when it was loaded onto the answer
+       port rather than when the port took it. With a request of the
+       function held and the refusal waiting for ``seed_rsp_ready`` or
+       behind the beats of an OK answer, a third request of the function was
+       taken, and the pool checker saw three requests open. Every answer was
+       still delivered.
+     - minor
+     - The intake stays closed until the refusal's beat has been taken, for
+       every refusal status.
+     - pool_seed_refusal_wait, top_seed_refusal_wait
 
 CTR_DRBG companion
 ==================

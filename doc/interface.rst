@@ -1010,9 +1010,10 @@ first rule that applies decides:
 3. UNHEALTHY when no source is HEALTHY.
 4. Otherwise the request is held.
 
-``seed_req_ready`` is low while a request is being judged and while its
-refusal waits for the port, so the port takes at most one request every two
-cycles.
+``seed_req_ready`` is low while a request is being judged. For a refused
+request it stays low until the cycle after the port has taken the refusal's
+beat, which may wait behind another answer or for ``seed_rsp_ready``. The
+port therefore takes at most one request every two cycles.
 
 A held request waits until its pool holds 16 words. It marks the function
 active, so refill comes to it by the function's weight, and it raises the

@@ -80,6 +80,7 @@ module cm_pool_seed (
   reg     [    CM_FUNC_W-1:0] in_func_q;
   reg                         in_gen_q;
   reg     [ CM_SEED_ST_W-1:0] in_status_q;
+  reg                         out_refusal_q;  // refusal from the intake on the port
 
   // SERVICE, ONE SEED AT A TIME
   reg     [              2:0] serve_state_q;
@@ -145,9 +146,11 @@ module cm_pool_seed (
   end
 
   // INTAKE REGISTER
-  // A request is judged in the cycle after it is taken, and a refusal stays
-  // here until it goes out, so the port takes the next request after that.
-  wire in_free_next = (in_valid_q && !in_judged_q && !refuse) || load_in || !in_valid_q;
+  // A request is judged in the cycle after it is taken. A refusal keeps the
+  // intake closed until the port has taken its beat. Freeing it at the load
+  // would let a third request of the function in while the port stalls.
+  wire refusal_sent = out_refusal_q && beat_taken;
+  wire in_free_next = (judge && !refuse) || refusal_sent || (!in_valid_q && !out_refusal_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -375,6 +378,7 @@ module cm_pool_seed (
       seed_rsp_status   <= CM_SEED_OK;
       beats_left_q      <= 2'd0;
       out_serve_q       <= 1'b0;
+      out_refusal_q     <= 1'b0;
       seed_stat_valid   <= 1'b0;
       seed_stat_func    <= {CM_FUNC_W{1'b0}};
     end else begin
@@ -390,6 +394,7 @@ module cm_pool_seed (
         seed_rsp_last     <= word_bad_q;
         beats_left_q      <= word_bad_q ? 2'd0 : 2'd2;
         out_serve_q       <= 1'b1;
+        out_refusal_q     <= 1'b0;
       end else if (load_in) begin
         seed_rsp_valid    <= 1'b1;
         seed_rsp_instance <= in_func_q;
@@ -399,6 +404,7 @@ module cm_pool_seed (
         seed_rsp_last     <= 1'b1;
         beats_left_q      <= 2'd0;
         out_serve_q       <= 1'b0;
+        out_refusal_q     <= 1'b1;
       end else if (load_owed) begin
         seed_rsp_valid    <= 1'b1;
         seed_rsp_instance <= owed_func;
@@ -408,6 +414,7 @@ module cm_pool_seed (
         seed_rsp_last     <= 1'b1;
         beats_left_q      <= 2'd0;
         out_serve_q       <= 1'b0;
+        out_refusal_q     <= 1'b0;
       end else if (beat_taken && !seed_rsp_last) begin
         seed_rsp_data <= seed_q[SEED_W-1-:BEAT_W];
         seed_rsp_last <= (beats_left_q == 2'd1);
@@ -416,6 +423,7 @@ module cm_pool_seed (
         seed_rsp_valid <= 1'b0;
         seed_rsp_data  <= {BEAT_W{1'b0}};
         out_serve_q    <= 1'b0;
+        out_refusal_q  <= 1'b0;
       end
     end
   end
