@@ -1008,7 +1008,8 @@ first rule that applies decides:
 2. EMPTY when the function already holds a request. The answer carries the
    generation bit of the new request, and the held request is not affected.
 3. UNHEALTHY when no source is HEALTHY.
-4. Otherwise the request is held.
+4. Otherwise the request is held. It stays held until the port has taken
+   the last beat of its answer.
 
 ``seed_req_ready`` is low while a request is being judged. For a refused
 request it stays low until the cycle after the port has taken the refusal's

@@ -65,7 +65,7 @@ module cm_pool_seed (
   localparam [2:0] SV_SEND = 3'd5;
 
   // PER-FUNCTION STATE
-  reg     [     CM_NFUNC-1:0] held_q;  // request held until its answer is loaded
+  reg     [     CM_NFUNC-1:0] held_q;  // request held until its answer is taken
   reg     [     CM_NFUNC-1:0] gen_q;
   reg     [CM_SEED_AGE_W-1:0] age_q                                                  [0:CM_NFUNC-1];
   reg     [     CM_NFUNC-1:0] answer_q;  // EMPTY at the deadline or RESET owed
@@ -290,7 +290,7 @@ module cm_pool_seed (
       wire free_f = seed_wait[f] && !(in_take && serving_f);
       wire flr_f = free_f && flr_busy[f];
       wire expire_f = free_f && !flr_busy[f] && (age_q[f] == AGE_LAST);
-      wire loaded_f = (load_serve && serving_f) || (load_owed && owed_func == f);
+      wire answered_f = beat_taken && seed_rsp_last && !out_refusal_q && (seed_rsp_instance == f);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -304,7 +304,7 @@ module cm_pool_seed (
           if (hold_f) begin
             held_q[f] <= 1'b1;
             gen_q[f]  <= in_gen_q;
-          end else if (loaded_f) begin
+          end else if (answered_f) begin
             held_q[f] <= 1'b0;
           end
 
