@@ -32,7 +32,7 @@ arbiter also have small benches that drive their ports directly.
    * - pool manager
      - pool_drr, pool_cap_b2b, pool_wait_refill, pool_zero_race, pool_ecc,
        pool_starve, pool_ring_cap, pool_flr_pair, pool_ring_race, pool_reset,
-       pool_seed, pool_seed_refusal_wait
+       pool_seed, pool_seed_refusal_wait, pool_seed_held_wait
      - refill shares against an SV model, caps, level after commit, zeroize
        races, single and double errors, the review cases R1, R3 and R5, a
        ring take racing a held read's claim at ten offsets; seeds against
@@ -42,7 +42,10 @@ arbiter also have small benches that drive their ports directly.
        a double error, no healthy source, FN_SEEDS and FN_WORDS; requests
        offered back to back while a refusal of each status waits for
        ``seed_rsp_ready`` or behind an OK answer, with ``seed_req_ready``
-       low until the refusal's beat is taken
+       low until the refusal's beat is taken; requests offered while a held
+       request's EMPTY or OK answer waits for the port, all refused, never
+       more than two open, and the next request held once the last beat
+       is taken
    * - source front end
      - sfe_basic, sfe_faults, sfe_recover, sfe_fail_recover, sfe_full,
        sfe_reset, sfe_reset_s3, sfe_cutoffs

@@ -1381,6 +1381,219 @@ module tb_pool;
     if (seeds_ok[b] != 2) fail($sformatf("pool %0d gave %0d seeds, expected 2", b, seeds_ok[b]));
   endtask
 
+  // HELD ANSWER WAITING FOR THE PORT
+  // Requests of one function are judged here by the rules of the seed port.
+  // A held request stays held until the last beat of its answer is taken, so
+  // every request taken while that answer waits for the port is refused.
+  int watch_func = -1;
+  bit held_open;
+  bit held_gen;
+  longint held_cycle;
+  longint held_latency;
+  bit held_shown;  // the held answer is on the port
+  int held_answers;
+  bit [1:0] held_status;
+  int held_stalls;  // cycles the held answer waited for seed_rsp_ready
+  bit refusal_gen[$];  // refusals not yet answered, oldest first
+  bit [1:0] refusal_status[$];
+  bit ready_reported;  // once for each refusal
+  int open_count;  // requests taken and not yet answered in full
+  int open_most;
+  int taken_waiting;  // requests taken while the held answer was on the port
+
+  always @(posedge clk) begin
+    if (rst_n && watch_func >= 0) begin
+      automatic int f = watch_func;
+
+      // Intake closed behind a refusal
+      if (refusal_gen.size() != 0) begin
+        checks++;
+        if (seed_req_ready && !ready_reported) begin
+          fail($sformatf("seed_req_ready high while a refusal of pool %0d waits", f));
+          ready_reported = 1;
+        end
+      end
+
+      if (seed_rsp_valid && seed_rsp_instance == f && held_open && seed_rsp_gen == held_gen) begin
+        held_shown = 1;
+        if (!seed_rsp_ready) held_stalls++;
+      end
+
+      // Answers
+      if (seed_rsp_valid && seed_rsp_ready && seed_rsp_last && seed_rsp_instance == f) begin
+        checks++;
+        open_count--;
+        if (held_open && seed_rsp_gen == held_gen) begin
+          held_open = 0;
+          held_shown = 0;
+          held_answers++;
+          held_status = seed_rsp_status;
+          held_latency = cycle - held_cycle;
+          if (seed_rsp_status == SEED_EMPTY && held_latency < SEED_DEADLINE)
+            fail($sformatf("held request of pool %0d answered EMPTY after %0d cycles",
+                           f, held_latency));
+          else if (seed_rsp_status != SEED_OK && seed_rsp_status != SEED_EMPTY)
+            fail($sformatf("held request of pool %0d answered %0d", f, seed_rsp_status));
+        end else if (refusal_gen.size() != 0 && seed_rsp_gen == refusal_gen[0]) begin
+          if (seed_rsp_status != refusal_status[0])
+            fail($sformatf("refusal of pool %0d is status %0d, expected %0d", f, seed_rsp_status,
+                           refusal_status[0]));
+          void'(refusal_gen.pop_front());
+          void'(refusal_status.pop_front());
+          ready_reported = 0;
+        end else begin
+          fail($sformatf("answer %0d with gen %0d of pool %0d matches no open request",
+                         seed_rsp_status, seed_rsp_gen, f));
+        end
+      end
+
+      // Requests
+      if (seed_req_valid && seed_req_ready && seed_req_instance == f) begin
+        automatic bit [1:0] status = SEED_OK;
+        if (ctl_flr_busy[f]) status = SEED_RESET;
+        else if (held_open) status = SEED_EMPTY;
+        else if (!any_source_healthy()) status = SEED_UNHEALTHY;
+        if (held_shown) taken_waiting++;
+        open_count++;
+        if (open_count > open_most) open_most = open_count;
+        checks++;
+        if (open_count > 2) fail($sformatf("pool %0d has %0d seed requests open", f, open_count));
+        if (status == SEED_OK) begin
+          held_open = 1;
+          held_gen = seed_req_gen;
+          held_cycle = cycle;
+        end else begin
+          refusal_gen.push_back(seed_req_gen);
+          refusal_status.push_back(status);
+          ready_reported = 0;
+        end
+      end
+    end
+  end
+
+  // Offers requests of f back to back. A request presented while one of f is
+  // held carries the other generation bit, so that its refusal cannot be
+  // taken for the held request's answer.
+  task automatic offer_back_to_back(int f, int cycles);
+    bit taken = 1;
+    @(negedge clk);
+    seed_req_valid = 1;
+    seed_req_instance = f;
+    repeat (cycles) begin
+      if (taken) begin
+        seed_gen[f] = held_open ? !held_gen : !seed_gen[f];
+        seed_req_gen = seed_gen[f];
+      end
+      @(posedge clk);
+      taken = seed_req_ready;
+      @(negedge clk);
+    end
+    seed_req_valid = 0;
+  endtask
+
+  // With the held answer of f on the stalled port, offers requests of f and
+  // drives seed_rsp_ready by the pattern, one value a cycle, then leaves the
+  // port ready. Patterns are kept short because the pool checker expects the
+  // first refusal to leave within 16 cycles of its request.
+  task automatic offer_while_held(int f, bit [1:0] want, bit ready_pattern[$], string what);
+    int answers = held_answers;
+    taken_waiting = 0;
+    held_stalls = 0;
+    open_most = open_count;
+    fork
+      offer_back_to_back(f, ready_pattern.size() + 24);
+      foreach (ready_pattern[i]) begin
+        @(negedge clk);
+        seed_rsp_ready = ready_pattern[i];
+      end
+    join
+    seed_rsp_ready = 1;
+    repeat (10) @(posedge clk);
+
+    checks += 6;
+    if (held_stalls == 0) fail($sformatf("%s: the held answer never waited for the port", what));
+    if (taken_waiting != 1)
+      fail($sformatf("%s: %0d requests of pool %0d taken while its held answer waited, expected 1",
+                     what, taken_waiting, f));
+    if (open_most != 2)
+      fail($sformatf("%s: at most %0d requests of pool %0d open, expected 2", what, open_most, f));
+    if (held_answers != answers + 1 || held_status != want)
+      fail($sformatf("%s: %0d answers to held requests of pool %0d, expected 1 of status %0d",
+                     what, held_answers - answers, f, want));
+    if (!held_open)
+      fail($sformatf("%s: no request of pool %0d held after the answer left", what, f));
+    if (refusal_gen.size() != 0)
+      fail($sformatf("%s: refusals of pool %0d left unanswered: %0d", what, f, refusal_gen.size()));
+    $display("seed_held_wait: %s: %0d stall cycles, %0d requests open at most", what, held_stalls,
+             open_most);
+  endtask
+
+  // Waits until every request of f is answered, the one held after the
+  // answer left with EMPTY at its deadline. The model then starts afresh, so
+  // that a failing part does not spill into the next.
+  task automatic held_deadline(int f, string what);
+    bit waiting = held_open;
+    int answers = held_answers;
+    longint start = cycle;
+    while (open_count != 0 && cycle < start + 2100) @(posedge clk);
+    checks += 2;
+    if (waiting &&
+        (held_answers != answers + 1 || held_status != SEED_EMPTY || held_latency > 2000))
+      fail($sformatf("%s: next held request of pool %0d answered %0d after %0d cycles", what, f,
+                     held_status, held_latency));
+    if (open_count != 0)
+      fail($sformatf("%s: %0d requests of pool %0d never answered", what, open_count, f));
+    else if (waiting)
+      $display("seed_held_wait: %s: next held request answered %0d after %0d cycles", what,
+               held_status, held_latency);
+
+    held_open = 0;
+    held_shown = 0;
+    refusal_gen.delete();
+    refusal_status.delete();
+    ready_reported = 0;
+    open_count = 0;
+  endtask
+
+  task automatic test_seed_held_wait();
+    int a = 5;
+    longint shown;
+    bit stall_once[$];
+    bit stall_between[$];
+    stall_once = '{0, 0, 0, 0, 0, 0, 0, 0, 1};
+    stall_between = '{0, 0, 0, 0, 1, 0, 0, 1, 0, 0, 1};
+    watch_func = a;
+
+    // Deadline EMPTY on an empty pool with the sources stopped
+    @(negedge clk);
+    seed_rsp_ready = 0;
+    seed_send(a);
+    while (!seed_rsp_valid && cycle < held_cycle + 2100) @(posedge clk);
+    shown = cycle - held_cycle;
+    checks++;
+    if (!seed_rsp_valid || seed_rsp_instance != a || shown < SEED_DEADLINE || shown > 2000)
+      fail($sformatf("deadline answer of pool %0d on the port after %0d cycles", a, shown));
+    offer_while_held(a, SEED_EMPTY, stall_once, "deadline EMPTY");
+    held_deadline(a, "deadline EMPTY");
+
+    // OK answer of three beats on a pool of exactly 16 words
+    race_fill(a, 16);
+    @(negedge clk);
+    seed_rsp_ready = 0;
+    seed_send(a);
+    while (!seed_rsp_valid && cycle < held_cycle + 200) @(posedge clk);
+    checks++;
+    if (!seed_rsp_valid || seed_rsp_instance != a || seed_rsp_status != SEED_OK)
+      fail($sformatf("no OK answer of pool %0d on the port", a));
+    offer_while_held(a, SEED_OK, stall_between, "OK answer");
+    held_deadline(a, "OK answer");
+
+    repeat (20) @(posedge clk);
+    checks++;
+    if (seeds_ok[a] != 1) fail($sformatf("pool %0d gave %0d seeds, expected 1", a, seeds_ok[a]));
+    reg_expect(a, FN_SEEDS, 1, "FN_SEEDS");
+  endtask
+
   // RING TAKE AGAINST A HELD-READ CLAIM
   // A modelled tracker decides to serve a 15-word read at every offset from
   // three cycles before to six cycles after a ring request, on the level it
@@ -1641,6 +1854,7 @@ module tb_pool;
       "reset": test_reset();
       "seed": test_seed();
       "seed_refusal_wait": test_seed_refusal_wait();
+      "seed_held_wait": test_seed_held_wait();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);

@@ -1,5 +1,5 @@
 POOL_TESTS := drr cap_b2b wait_refill zero_race ecc starve lapse ring_cap flr_pair ring_race reset seed
-POOL_TESTS += seed_refusal_wait
+POOL_TESTS += seed_refusal_wait seed_held_wait
 
 TESTS += $(addprefix pool_,$(POOL_TESTS))
 
