@@ -1016,11 +1016,13 @@ first rule that applies decides:
 2. EMPTY when the function already holds a request. The answer carries the
    generation bit of the new request, and the held request is not affected.
 3. UNHEALTHY when no source is HEALTHY.
-4. Otherwise the request is held.
+4. Otherwise the request is held. It stays held until the port has taken
+   the last beat of its answer.
 
-``seed_req_ready`` is low while a request is being judged and while its
-refusal waits for the port, so the port takes at most one request every two
-cycles.
+``seed_req_ready`` is low while a request is being judged. For a refused
+request it stays low until the cycle after the port has taken the refusal's
+beat, which may wait behind another answer or for ``seed_rsp_ready``. The
+port therefore takes at most one request every two cycles.
 
 A held request waits until its pool holds 16 words. It marks the function
 active, so refill comes to it by the function's weight, and it raises the

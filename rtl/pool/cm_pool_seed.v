@@ -65,7 +65,7 @@ module cm_pool_seed (
   localparam [2:0] SV_SEND = 3'd5;
 
   // PER-FUNCTION STATE
-  reg     [     CM_NFUNC-1:0] held_q;  // request held until its answer is loaded
+  reg     [     CM_NFUNC-1:0] held_q;  // request held until its answer is taken
   reg     [     CM_NFUNC-1:0] gen_q;
   reg     [CM_SEED_AGE_W-1:0] age_q                                                  [0:CM_NFUNC-1];
   reg     [     CM_NFUNC-1:0] answer_q;  // EMPTY at the deadline or RESET owed
@@ -80,6 +80,7 @@ module cm_pool_seed (
   reg     [    CM_FUNC_W-1:0] in_func_q;
   reg                         in_gen_q;
   reg     [ CM_SEED_ST_W-1:0] in_status_q;
+  reg                         out_refusal_q;  // refusal from the intake on the port
 
   // SERVICE, ONE SEED AT A TIME
   reg     [              2:0] serve_state_q;
@@ -145,9 +146,11 @@ module cm_pool_seed (
   end
 
   // INTAKE REGISTER
-  // A request is judged in the cycle after it is taken, and a refusal stays
-  // here until it goes out, so the port takes the next request after that.
-  wire in_free_next = (in_valid_q && !in_judged_q && !refuse) || load_in || !in_valid_q;
+  // A request is judged in the cycle after it is taken. A refusal keeps the
+  // intake closed until the port has taken its beat. Freeing it at the load
+  // would let a third request of the function in while the port stalls.
+  wire refusal_sent = out_refusal_q && beat_taken;
+  wire in_free_next = (judge && !refuse) || refusal_sent || (!in_valid_q && !out_refusal_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,7 +290,7 @@ module cm_pool_seed (
       wire free_f = seed_wait[f] && !(in_take && serving_f);
       wire flr_f = free_f && flr_busy[f];
       wire expire_f = free_f && !flr_busy[f] && (age_q[f] == AGE_LAST);
-      wire loaded_f = (load_serve && serving_f) || (load_owed && owed_func == f);
+      wire answered_f = beat_taken && seed_rsp_last && !out_refusal_q && (seed_rsp_instance == f);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -301,7 +304,7 @@ module cm_pool_seed (
           if (hold_f) begin
             held_q[f] <= 1'b1;
             gen_q[f]  <= in_gen_q;
-          end else if (loaded_f) begin
+          end else if (answered_f) begin
             held_q[f] <= 1'b0;
           end
 
@@ -375,6 +378,7 @@ module cm_pool_seed (
       seed_rsp_status   <= CM_SEED_OK;
       beats_left_q      <= 2'd0;
       out_serve_q       <= 1'b0;
+      out_refusal_q     <= 1'b0;
       seed_stat_valid   <= 1'b0;
       seed_stat_func    <= {CM_FUNC_W{1'b0}};
     end else begin
@@ -390,6 +394,7 @@ module cm_pool_seed (
         seed_rsp_last     <= word_bad_q;
         beats_left_q      <= word_bad_q ? 2'd0 : 2'd2;
         out_serve_q       <= 1'b1;
+        out_refusal_q     <= 1'b0;
       end else if (load_in) begin
         seed_rsp_valid    <= 1'b1;
         seed_rsp_instance <= in_func_q;
@@ -399,6 +404,7 @@ module cm_pool_seed (
         seed_rsp_last     <= 1'b1;
         beats_left_q      <= 2'd0;
         out_serve_q       <= 1'b0;
+        out_refusal_q     <= 1'b1;
       end else if (load_owed) begin
         seed_rsp_valid    <= 1'b1;
         seed_rsp_instance <= owed_func;
@@ -408,6 +414,7 @@ module cm_pool_seed (
         seed_rsp_last     <= 1'b1;
         beats_left_q      <= 2'd0;
         out_serve_q       <= 1'b0;
+        out_refusal_q     <= 1'b0;
       end else if (beat_taken && !seed_rsp_last) begin
         seed_rsp_data <= seed_q[SEED_W-1-:BEAT_W];
         seed_rsp_last <= (beats_left_q == 2'd1);
@@ -416,6 +423,7 @@ module cm_pool_seed (
         seed_rsp_valid <= 1'b0;
         seed_rsp_data  <= {BEAT_W{1'b0}};
         out_serve_q    <= 1'b0;
+        out_refusal_q  <= 1'b0;
       end
     end
   end

@@ -1152,6 +1152,448 @@ module tb_pool;
     end
   endtask
 
+  // REFUSALS WAITING FOR THE PORT
+  // Every request taken is judged here by the rules of the seed port. Once a
+  // refused request is taken, seed_req_ready must stay low up to and
+  // including the cycle in which the port takes its beat.
+  bit intake_watch;
+  bit intake_held[NFUNC];
+  bit intake_held_gen[NFUNC];
+  longint intake_held_cycle[NFUNC];
+  bit [1:0] intake_done_status[NFUNC];  // answer of the last held request
+  longint intake_done_latency[NFUNC];
+  int refused_func[$];  // refused requests not yet answered, oldest first
+  bit refused_gen[$];
+  bit [1:0] refused_status[$];
+  int refused_taken;
+  int refused_stalls;  // cycles in which a refusal beat waited for seed_rsp_ready
+
+  function automatic bit any_source_healthy();
+    for (int s = 0; s < 4; s++) if (sfe_src_state[2*s+:2] == 2'd1) return 1;
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && intake_watch) begin
+      if (refused_func.size() != 0) begin
+        checks++;
+        if (seed_req_ready)
+          fail($sformatf("seed_req_ready high while the refusal of pool %0d waits",
+                         refused_func[0]));
+        if (seed_rsp_valid && !seed_rsp_ready && seed_rsp_instance == refused_func[0] &&
+            seed_rsp_status != SEED_OK)
+          refused_stalls++;
+      end
+
+      // Answers
+      if (seed_rsp_valid && seed_rsp_ready && seed_rsp_last) begin
+        automatic int f = seed_rsp_instance;
+        checks++;
+        if (refused_func.size() != 0 && refused_func[0] == f) begin
+          if (seed_rsp_status != refused_status[0] || seed_rsp_gen != refused_gen[0])
+            fail($sformatf("refusal of pool %0d is status %0d gen %0d, expected %0d gen %0d", f,
+                           seed_rsp_status, seed_rsp_gen, refused_status[0], refused_gen[0]));
+          void'(refused_func.pop_front());
+          void'(refused_gen.pop_front());
+          void'(refused_status.pop_front());
+        end else if (f < NFUNC && intake_held[f]) begin
+          if (seed_rsp_gen != intake_held_gen[f])
+            fail($sformatf("held request of pool %0d answered with gen %0d", f, seed_rsp_gen));
+          intake_held[f] = 0;
+          intake_done_status[f] = seed_rsp_status;
+          intake_done_latency[f] = cycle - intake_held_cycle[f];
+        end else begin
+          fail($sformatf("answer %0d of pool %0d with no request open", seed_rsp_status, f));
+        end
+      end
+
+      // Requests, judged in the order of the rules
+      if (seed_req_valid && seed_req_ready) begin
+        automatic int f = seed_req_instance;
+        automatic bit [1:0] status = SEED_OK;
+        if (f >= NFUNC || ctl_flr_busy[f]) status = SEED_RESET;
+        else if (intake_held[f]) status = SEED_EMPTY;
+        else if (!any_source_healthy()) status = SEED_UNHEALTHY;
+        if (status == SEED_OK) begin
+          intake_held[f] = 1;
+          intake_held_gen[f] = seed_req_gen;
+          intake_held_cycle[f] = cycle;
+        end else begin
+          refused_func.push_back(f);
+          refused_gen.push_back(seed_req_gen);
+          refused_status.push_back(status);
+          refused_taken++;
+        end
+      end
+    end
+  end
+
+  // Sends one request and returns once it is taken
+  task automatic seed_send(int f);
+    @(negedge clk);
+    seed_gen[f] = !seed_gen[f];
+    seed_req_valid = 1;
+    seed_req_instance = f;
+    seed_req_gen = seed_gen[f];
+    do @(posedge clk); while (!seed_req_ready);
+    @(negedge clk);
+    seed_req_valid = 0;
+  endtask
+
+  // Offers requests of one function back to back for a number of cycles
+  task automatic seed_offer(int f, int cycles);
+    @(negedge clk);
+    seed_gen[f] = !seed_gen[f];
+    seed_req_valid = 1;
+    seed_req_instance = f;
+    seed_req_gen = seed_gen[f];
+    repeat (cycles) begin
+      @(posedge clk);
+      if (seed_req_ready) begin
+        @(negedge clk);
+        seed_gen[f] = !seed_gen[f];
+        seed_req_gen = seed_gen[f];
+      end else begin
+        @(negedge clk);
+      end
+    end
+    seed_req_valid = 0;
+  endtask
+
+  task automatic wait_held(int f, int timeout);
+    int waited = 0;
+    while (intake_held[f] && waited < timeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (intake_held[f]) fail($sformatf("held request of pool %0d not answered", f));
+  endtask
+
+  // Stalls the port, offers requests of f back to back, and frees the port
+  // after 10 cycles, inside the 16 cycles a refusal may take
+  task automatic refusals_on_stalled_port(int f, string what);
+    int taken_before = refused_taken;
+    int stalls = refused_stalls;
+    @(negedge clk);
+    seed_rsp_ready = 0;
+    fork
+      seed_offer(f, 30);
+      begin
+        repeat (10) @(negedge clk);
+        checks++;
+        if (refused_taken - taken_before != 1)
+          fail($sformatf("%s: %0d requests taken on a stalled port, expected 1", what,
+                         refused_taken - taken_before));
+        seed_rsp_ready = 1;
+      end
+    join
+    repeat (10) @(posedge clk);
+    checks += 3;
+    if (refused_stalls == stalls) fail($sformatf("%s: no refusal waited on the port", what));
+    if (refused_taken - taken_before < 2)
+      fail($sformatf("%s: intake did not reopen after the refusal", what));
+    if (refused_func.size() != 0) fail($sformatf("%s: refusals not answered", what));
+    $display("seed_refusal_wait: %s: %0d refusals", what, refused_taken - taken_before);
+  endtask
+
+  task automatic test_seed_refusal_wait();
+    int a = 5;
+    int b = 8;
+    int taken_before;
+
+    // Two seeds' worth of words in pool b and none in pool a
+    hrt_pool_wait[b] = 1;
+    source_on = 1;
+    wait_level(b, 32, 20000);
+    source_on = 0;
+    hrt_pool_wait[b] = 0;
+    repeat (50) @(posedge clk);
+    intake_watch = 1;
+
+    // A request of a is held on its empty pool, so every further request of
+    // a is refused EMPTY
+    seed_send(a);
+    repeat (5) @(posedge clk);
+    refusals_on_stalled_port(a, "EMPTY, seed_rsp_ready low");
+
+    // The refusal waits behind the three beats of an OK answer of b. In the
+    // first pass the port stalls again once the OK answer has gone.
+    for (int pass = 0; pass < 2; pass++) begin
+      seed_send(b);
+      @(negedge clk);
+      seed_rsp_ready = 0;
+      do @(posedge clk); while (!(seed_rsp_valid && seed_rsp_instance == b));
+      taken_before = refused_taken;
+      fork
+        seed_offer(a, 30);
+        begin
+          repeat (4) @(negedge clk);
+          seed_rsp_ready = 1;
+          repeat (3) @(negedge clk);
+          if (pass == 0) begin
+            seed_rsp_ready = 0;
+            repeat (4) @(negedge clk);
+            seed_rsp_ready = 1;
+          end
+          checks++;
+          if (refused_taken - taken_before != 1)
+            fail($sformatf("pass %0d: %0d requests taken before the refusal left, expected 1",
+                           pass, refused_taken - taken_before));
+        end
+      join
+      repeat (10) @(posedge clk);
+      wait_held(b, 100);
+      checks += 2;
+      if (intake_done_status[b] != SEED_OK)
+        fail($sformatf("pass %0d: seed of pool %0d answered %0d", pass, b, intake_done_status[b]));
+      if (refused_func.size() != 0) fail($sformatf("pass %0d: refusals not answered", pass));
+      $display("seed_refusal_wait: behind an OK answer, pass %0d: %0d refusals", pass,
+               refused_taken - taken_before);
+    end
+
+    // The held request ends EMPTY at its deadline
+    wait_held(a, 2000);
+    checks++;
+    if (intake_done_status[a] != SEED_EMPTY || intake_done_latency[a] < SEED_DEADLINE ||
+        intake_done_latency[a] > 2000)
+      fail($sformatf("held request of pool %0d answered %0d after %0d cycles", a,
+                     intake_done_status[a], intake_done_latency[a]));
+
+    // The other refusals
+    sfe_src_state = 8'hFE;
+    repeat (3) @(posedge clk);
+    refusals_on_stalled_port(12, "UNHEALTHY");
+    sfe_src_state = 8'h55;
+    repeat (3) @(posedge clk);
+    refusals_on_stalled_port(40, "RESET, instance 40");
+    ctl_flr_busy[9] = 1;
+    zeroizing[9] = 1;
+    pool_q[9].delete();
+    refusals_on_stalled_port(9, "RESET, function in FLR");
+    while (!pool_flr_done[9]) @(posedge clk);
+    ctl_flr_busy[9] = 0;
+    zeroizing[9] = 0;
+    write_addr[9] = 0;
+
+    repeat (20) @(posedge clk);
+    reg_expect(b, FN_SEEDS, seeds_ok[b], "FN_SEEDS");
+    checks++;
+    if (seeds_ok[b] != 2) fail($sformatf("pool %0d gave %0d seeds, expected 2", b, seeds_ok[b]));
+  endtask
+
+  // HELD ANSWER WAITING FOR THE PORT
+  // Requests of one function are judged here by the rules of the seed port.
+  // A held request stays held until the last beat of its answer is taken, so
+  // every request taken while that answer waits for the port is refused.
+  int watch_func = -1;
+  bit held_open;
+  bit held_gen;
+  longint held_cycle;
+  longint held_latency;
+  bit held_shown;  // the held answer is on the port
+  int held_answers;
+  bit [1:0] held_status;
+  int held_stalls;  // cycles the held answer waited for seed_rsp_ready
+  bit refusal_gen[$];  // refusals not yet answered, oldest first
+  bit [1:0] refusal_status[$];
+  bit ready_reported;  // once for each refusal
+  int open_count;  // requests taken and not yet answered in full
+  int open_most;
+  int taken_waiting;  // requests taken while the held answer was on the port
+
+  always @(posedge clk) begin
+    if (rst_n && watch_func >= 0) begin
+      automatic int f = watch_func;
+
+      // Intake closed behind a refusal
+      if (refusal_gen.size() != 0) begin
+        checks++;
+        if (seed_req_ready && !ready_reported) begin
+          fail($sformatf("seed_req_ready high while a refusal of pool %0d waits", f));
+          ready_reported = 1;
+        end
+      end
+
+      if (seed_rsp_valid && seed_rsp_instance == f && held_open && seed_rsp_gen == held_gen) begin
+        held_shown = 1;
+        if (!seed_rsp_ready) held_stalls++;
+      end
+
+      // Answers
+      if (seed_rsp_valid && seed_rsp_ready && seed_rsp_last && seed_rsp_instance == f) begin
+        checks++;
+        open_count--;
+        if (held_open && seed_rsp_gen == held_gen) begin
+          held_open = 0;
+          held_shown = 0;
+          held_answers++;
+          held_status = seed_rsp_status;
+          held_latency = cycle - held_cycle;
+          if (seed_rsp_status == SEED_EMPTY && held_latency < SEED_DEADLINE)
+            fail($sformatf("held request of pool %0d answered EMPTY after %0d cycles",
+                           f, held_latency));
+          else if (seed_rsp_status != SEED_OK && seed_rsp_status != SEED_EMPTY)
+            fail($sformatf("held request of pool %0d answered %0d", f, seed_rsp_status));
+        end else if (refusal_gen.size() != 0 && seed_rsp_gen == refusal_gen[0]) begin
+          if (seed_rsp_status != refusal_status[0])
+            fail($sformatf("refusal of pool %0d is status %0d, expected %0d", f, seed_rsp_status,
+                           refusal_status[0]));
+          void'(refusal_gen.pop_front());
+          void'(refusal_status.pop_front());
+          ready_reported = 0;
+        end else begin
+          fail($sformatf("answer %0d with gen %0d of pool %0d matches no open request",
+                         seed_rsp_status, seed_rsp_gen, f));
+        end
+      end
+
+      // Requests
+      if (seed_req_valid && seed_req_ready && seed_req_instance == f) begin
+        automatic bit [1:0] status = SEED_OK;
+        if (ctl_flr_busy[f]) status = SEED_RESET;
+        else if (held_open) status = SEED_EMPTY;
+        else if (!any_source_healthy()) status = SEED_UNHEALTHY;
+        if (held_shown) taken_waiting++;
+        open_count++;
+        if (open_count > open_most) open_most = open_count;
+        checks++;
+        if (open_count > 2) fail($sformatf("pool %0d has %0d seed requests open", f, open_count));
+        if (status == SEED_OK) begin
+          held_open = 1;
+          held_gen = seed_req_gen;
+          held_cycle = cycle;
+        end else begin
+          refusal_gen.push_back(seed_req_gen);
+          refusal_status.push_back(status);
+          ready_reported = 0;
+        end
+      end
+    end
+  end
+
+  // Offers requests of f back to back. A request presented while one of f is
+  // held carries the other generation bit, so that its refusal cannot be
+  // taken for the held request's answer.
+  task automatic offer_back_to_back(int f, int cycles);
+    bit taken = 1;
+    @(negedge clk);
+    seed_req_valid = 1;
+    seed_req_instance = f;
+    repeat (cycles) begin
+      if (taken) begin
+        seed_gen[f] = held_open ? !held_gen : !seed_gen[f];
+        seed_req_gen = seed_gen[f];
+      end
+      @(posedge clk);
+      taken = seed_req_ready;
+      @(negedge clk);
+    end
+    seed_req_valid = 0;
+  endtask
+
+  // With the held answer of f on the stalled port, offers requests of f and
+  // drives seed_rsp_ready by the pattern, one value a cycle, then leaves the
+  // port ready. Patterns are kept short because the pool checker expects the
+  // first refusal to leave within 16 cycles of its request.
+  task automatic offer_while_held(int f, bit [1:0] want, bit ready_pattern[$], string what);
+    int answers = held_answers;
+    taken_waiting = 0;
+    held_stalls = 0;
+    open_most = open_count;
+    fork
+      offer_back_to_back(f, ready_pattern.size() + 24);
+      foreach (ready_pattern[i]) begin
+        @(negedge clk);
+        seed_rsp_ready = ready_pattern[i];
+      end
+    join
+    seed_rsp_ready = 1;
+    repeat (10) @(posedge clk);
+
+    checks += 6;
+    if (held_stalls == 0) fail($sformatf("%s: the held answer never waited for the port", what));
+    if (taken_waiting != 1)
+      fail($sformatf("%s: %0d requests of pool %0d taken while its held answer waited, expected 1",
+                     what, taken_waiting, f));
+    if (open_most != 2)
+      fail($sformatf("%s: at most %0d requests of pool %0d open, expected 2", what, open_most, f));
+    if (held_answers != answers + 1 || held_status != want)
+      fail($sformatf("%s: %0d answers to held requests of pool %0d, expected 1 of status %0d",
+                     what, held_answers - answers, f, want));
+    if (!held_open)
+      fail($sformatf("%s: no request of pool %0d held after the answer left", what, f));
+    if (refusal_gen.size() != 0)
+      fail($sformatf("%s: refusals of pool %0d left unanswered: %0d", what, f, refusal_gen.size()));
+    $display("seed_held_wait: %s: %0d stall cycles, %0d requests open at most", what, held_stalls,
+             open_most);
+  endtask
+
+  // Waits until every request of f is answered, the one held after the
+  // answer left with EMPTY at its deadline. The model then starts afresh, so
+  // that a failing part does not spill into the next.
+  task automatic held_deadline(int f, string what);
+    bit waiting = held_open;
+    int answers = held_answers;
+    longint start = cycle;
+    while (open_count != 0 && cycle < start + 2100) @(posedge clk);
+    checks += 2;
+    if (waiting &&
+        (held_answers != answers + 1 || held_status != SEED_EMPTY || held_latency > 2000))
+      fail($sformatf("%s: next held request of pool %0d answered %0d after %0d cycles", what, f,
+                     held_status, held_latency));
+    if (open_count != 0)
+      fail($sformatf("%s: %0d requests of pool %0d never answered", what, open_count, f));
+    else if (waiting)
+      $display("seed_held_wait: %s: next held request answered %0d after %0d cycles", what,
+               held_status, held_latency);
+
+    held_open = 0;
+    held_shown = 0;
+    refusal_gen.delete();
+    refusal_status.delete();
+    ready_reported = 0;
+    open_count = 0;
+  endtask
+
+  task automatic test_seed_held_wait();
+    int a = 5;
+    longint shown;
+    bit stall_once[$];
+    bit stall_between[$];
+    stall_once = '{0, 0, 0, 0, 0, 0, 0, 0, 1};
+    stall_between = '{0, 0, 0, 0, 1, 0, 0, 1, 0, 0, 1};
+    watch_func = a;
+
+    // Deadline EMPTY on an empty pool with the sources stopped
+    @(negedge clk);
+    seed_rsp_ready = 0;
+    seed_send(a);
+    while (!seed_rsp_valid && cycle < held_cycle + 2100) @(posedge clk);
+    shown = cycle - held_cycle;
+    checks++;
+    if (!seed_rsp_valid || seed_rsp_instance != a || shown < SEED_DEADLINE || shown > 2000)
+      fail($sformatf("deadline answer of pool %0d on the port after %0d cycles", a, shown));
+    offer_while_held(a, SEED_EMPTY, stall_once, "deadline EMPTY");
+    held_deadline(a, "deadline EMPTY");
+
+    // OK answer of three beats on a pool of exactly 16 words
+    race_fill(a, 16);
+    @(negedge clk);
+    seed_rsp_ready = 0;
+    seed_send(a);
+    while (!seed_rsp_valid && cycle < held_cycle + 200) @(posedge clk);
+    checks++;
+    if (!seed_rsp_valid || seed_rsp_instance != a || seed_rsp_status != SEED_OK)
+      fail($sformatf("no OK answer of pool %0d on the port", a));
+    offer_while_held(a, SEED_OK, stall_between, "OK answer");
+    held_deadline(a, "OK answer");
+
+    repeat (20) @(posedge clk);
+    checks++;
+    if (seeds_ok[a] != 1) fail($sformatf("pool %0d gave %0d seeds, expected 1", a, seeds_ok[a]));
+    reg_expect(a, FN_SEEDS, 1, "FN_SEEDS");
+  endtask
+
   // RING TAKE AGAINST A HELD-READ CLAIM
   // A modelled tracker decides to serve a 15-word read at every offset from
   // three cycles before to six cycles after a ring request, on the level it
@@ -1411,6 +1853,8 @@ module tb_pool;
       "ring_race": test_ring_race();
       "reset": test_reset();
       "seed": test_seed();
+      "seed_refusal_wait": test_seed_refusal_wait();
+      "seed_held_wait": test_seed_held_wait();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
