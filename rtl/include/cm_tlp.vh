@@ -120,6 +120,7 @@ localparam CM_CD_LA_LO = 41;  // 7 bits, lower address
 localparam CM_CD_BC_LO = 48;  // 12 bits, byte count
 localparam CM_CD_LEN_LO = 60;  // 5 bits, payload DW, 0 for a Cpl
 localparam CM_CD_EXPIRED = 65;  // held read past its deadline
+localparam CM_CD_FLR = 66;  // request taken while its function was in FLR
 
 // POSTED DESCRIPTOR
 // First beat on the posted port; kind selects a MemWr or an invalidate

@@ -69,6 +69,7 @@ module cm_rxd (
 
     // FUNCTION CONTROL
     input  wire [     `CM_NFUNC-1:0] ctl_func_ok,
+    input  wire [     `CM_NFUNC-1:0] ctl_flr_busy,
     input  wire                      ctl_ready,
     output wire                      rxd_ctl_err_valid,
     output wire [    `CM_FUNC_W-1:0] rxd_ctl_err_func,
@@ -97,6 +98,7 @@ module cm_rxd (
   wire [CM_RB_DATA_W-1:0] rec_data;
   wire                    rec_beats_ok;
   wire                    rec_func_ok;
+  wire                    rec_flr;
   wire                    rec_atc_long;
   wire                    rec_prefixed;
   wire [   CM_TIME_W-1:0] rec_time;
@@ -115,6 +117,7 @@ module cm_rxd (
       .rx_data       (rx_data),
       .rx_func       (rx_func),
       .ctl_func_ok   (ctl_func_ok),
+      .ctl_flr_busy  (ctl_flr_busy),
       .rxd_time      (rxd_time),
       .rxd_np_start  (np_start),
       .atcq_push     (atcq_push),
@@ -129,6 +132,7 @@ module cm_rxd (
       .rec_data_q    (rec_data),
       .rec_beats_ok_q(rec_beats_ok),
       .rec_func_ok_q (rec_func_ok),
+      .rec_flr_q     (rec_flr),
       .rec_atc_long_q(rec_atc_long),
       .rec_prefixed_q(rec_prefixed),
       .rec_time_q    (rec_time)
@@ -209,6 +213,7 @@ module cm_rxd (
   wire [             2:0] res_status;
   wire [CM_RB_DATA_W-1:0] res_data;
   wire [   CM_TIME_W-1:0] res_time;
+  wire                    res_flr;
 
   cm_rxd_rb u_rb (
       .clk(clk),
@@ -223,6 +228,7 @@ module cm_rxd (
       .in_write(plan_write),
       .in_two(plan_two),
       .in_hrt(plan_hrt),
+      .in_flr(rec_flr),
       .in_addr(plan_addr),
       .in_fbe(plan_fbe),
       .in_lbe(plan_lbe),
@@ -265,7 +271,8 @@ module cm_rxd (
       .res_info_q(res_info),
       .res_status_q(res_status),
       .res_data_q(res_data),
-      .res_time_q(res_time)
+      .res_time_q(res_time),
+      .res_flr_q(res_flr)
   );
 
   // NON-POSTED QUEUES
@@ -279,6 +286,7 @@ module cm_rxd (
       .res_status     (res_status),
       .res_data       (res_data),
       .res_time       (res_time),
+      .res_flr        (res_flr),
       .rxd_run        (rxd_run),
       .rx_np_ok       (rx_np_ok),
       .rxd_hrt_valid  (rxd_hrt_valid),

@@ -13,6 +13,7 @@ module cm_rxd_np (
     input  wire [              2:0] res_status,
     input  wire [`CM_RB_DATA_W-1:0] res_data,
     input  wire [   `CM_TIME_W-1:0] res_time,
+    input  wire                     res_flr,
     input  wire                     rxd_run,
     output reg                      rx_np_ok,
 
@@ -52,9 +53,10 @@ module cm_rxd_np (
   // Two non-posted TLPs may already be committed when rx_np_ok falls.
   localparam [CNT_W-1:0] NP_OK_MAX = DEPTH - 3;
   localparam HRT_W = CM_TIME_W + CM_RI_W;  // {arrival, read info}
-  localparam CPL_STATUS_LO = CM_RI_W;  // {data, status, read info}
+  localparam CPL_STATUS_LO = CM_RI_W;  // {flr, data, status, read info}
   localparam CPL_DATA_LO = CPL_STATUS_LO + CM_CST_W;
-  localparam CPL_W = CPL_DATA_LO + CM_RB_DATA_W;
+  localparam CPL_FLR = CPL_DATA_LO + CM_RB_DATA_W;
+  localparam CPL_W = CPL_FLR + 1;
 
   // HELD-READ QUEUE
   wire [HRT_W-1:0] hrt_head;
@@ -112,7 +114,7 @@ module cm_rxd_np (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (res_cpl_valid),
-      .push_data({res_data, res_status, res_info}),
+      .push_data({res_flr, res_data, res_status, res_info}),
       .pop      (cpl_pop),
       .pop_data (cpl_head),
       .full     (cpl_full),
@@ -131,7 +133,12 @@ module cm_rxd_np (
   // DESCRIPTOR BEAT
   wire [CM_RD_LEN_W-1:0] cpl_len = cpl_head[CM_RR_LEN_LO+:CM_RD_LEN_W];
 
-  wire [CM_BEAT_W-1:0] cpl_desc = cm_cpl_desc(
+  reg  [  CM_BEAT_W-1:0] cpl_desc;
+
+  // The FLR flag lets the arbiter leave the completion out of the function's
+  // pending TLPs, so a request that arrives during an FLR never holds it.
+  always @(*) begin
+    cpl_desc = cm_cpl_desc(
       cpl_head[CM_RI_FUNC_LO+:CM_FUNC_W],
       cpl_head[CM_RR_RID_LO+:CM_RID_W],
       cpl_head[CM_RR_TAG_LO+:CM_TAG_W],
@@ -142,7 +149,9 @@ module cm_rxd_np (
       cpl_head[CM_RR_BC_LO+:CM_BC_W],
       cpl_len,
       1'b0
-  );
+    );
+    cpl_desc[CM_CD_FLR] = cpl_head[CPL_FLR];
+  end
 
   wire [CM_BEAT_W-1:0] cpl_payload = {
     {(CM_BEAT_W - CM_RB_DATA_W) {1'b0}}, cpl_head[CPL_DATA_LO+:CM_RB_DATA_W]

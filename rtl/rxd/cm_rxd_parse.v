@@ -17,6 +17,7 @@ module cm_rxd_parse (
 
     // FUNCTION STATE
     input  wire [ `CM_NFUNC-1:0] ctl_func_ok,
+    input  wire [ `CM_NFUNC-1:0] ctl_flr_busy,
     output wire [`CM_TIME_W-1:0] rxd_time,
 
     // NON-POSTED ACCOUNTING
@@ -37,6 +38,7 @@ module cm_rxd_parse (
     output reg  [`CM_RB_DATA_W-1:0] rec_data_q,
     output reg                      rec_beats_ok_q,
     output reg                      rec_func_ok_q,
+    output reg                      rec_flr_q,
     output reg                      rec_atc_long_q,
     output reg                      rec_prefixed_q,
     output reg  [             11:0] rec_time_q
@@ -189,6 +191,7 @@ module cm_rxd_parse (
   wire [CM_FUNC_W-1:0] end_func = rx_sop ? rx_func : func_q;
   wire end_beats_ok = now_head ? (now_beats == {CNT_W{1'b0}}) : (count_next == beats_q);
   wire end_func_ok = (end_func < CM_NFUNC) && ctl_func_ok[end_func];
+  wire end_flr = (end_func < CM_NFUNC) && ctl_flr_busy[end_func];
   wire end_atc = now_head ? now_atc : atc_q;
   wire end_atc_long = now_head ? now_atc_long : atc_long_q;
 
@@ -200,6 +203,7 @@ module cm_rxd_parse (
       rec_data_q     <= 64'b0;
       rec_beats_ok_q <= 1'b0;
       rec_func_ok_q  <= 1'b0;
+      rec_flr_q      <= 1'b0;
       rec_atc_long_q <= 1'b0;
       rec_prefixed_q <= 1'b0;
       rec_time_q     <= {CM_TIME_W{1'b0}};
@@ -210,6 +214,7 @@ module cm_rxd_parse (
       rec_data_q     <= (!now_head && (count_q == {CNT_W{1'b0}})) ? rx_data[63:0] : data_q;
       rec_beats_ok_q <= end_beats_ok;
       rec_func_ok_q  <= end_func_ok;
+      rec_flr_q      <= end_flr;
       rec_atc_long_q <= end_atc && end_atc_long;
       rec_prefixed_q <= now_prefixed;
       rec_time_q     <= now_head ? rxd_time_q : time_q;

@@ -16,6 +16,7 @@ module cm_rxd_rb (
     input  wire                      in_write,
     input  wire                      in_two,
     input  wire                      in_hrt,
+    input  wire                      in_flr,       // request taken while its function was in FLR
     input  wire [              15:0] in_addr,
     input  wire [               3:0] in_fbe,
     input  wire [               3:0] in_lbe,
@@ -46,7 +47,8 @@ module cm_rxd_rb (
     output reg [     `CM_RI_W-1:0] res_info_q,
     output reg [              2:0] res_status_q,
     output reg [`CM_RB_DATA_W-1:0] res_data_q,
-    output reg [   `CM_TIME_W-1:0] res_time_q
+    output reg [   `CM_TIME_W-1:0] res_time_q,
+    output reg                     res_flr_q
 );
 
   // Shared tables define more than one unit uses.
@@ -70,6 +72,7 @@ module cm_rxd_rb (
   reg                      s2_write;
   reg                      s2_two;
   reg                      s2_hrt;
+  reg                      s2_flr;
   reg  [             15:0] s2_addr;
   reg  [             15:0] s2_addr_next;
   reg  [              3:0] s2_fbe;
@@ -96,6 +99,7 @@ module cm_rxd_rb (
       s2_write     <= 1'b0;
       s2_two       <= 1'b0;
       s2_hrt       <= 1'b0;
+      s2_flr       <= 1'b0;
       s2_addr      <= 16'b0;
       s2_addr_next <= 16'b0;
       s2_fbe       <= 4'b0;
@@ -117,6 +121,7 @@ module cm_rxd_rb (
       s2_write     <= in_write;
       s2_two       <= in_two;
       s2_hrt       <= in_hrt;
+      s2_flr       <= in_flr;
       s2_addr      <= in_addr;
       s2_addr_next <= {in_addr[15:2] + 1'b1, 2'b00};
       s2_fbe       <= in_fbe;
@@ -145,6 +150,7 @@ module cm_rxd_rb (
   reg                     s3_bus;
   reg                     s3_two;
   reg                     s3_hrt;
+  reg                     s3_flr;
   reg [       INFO_W-1:0] s3_info;
   reg [    CM_BEAT_W-1:0] s3_hdr;
   reg [    CM_TIME_W-1:0] s3_time;
@@ -162,6 +168,7 @@ module cm_rxd_rb (
       s3_bus      <= 1'b0;
       s3_two      <= 1'b0;
       s3_hrt      <= 1'b0;
+      s3_flr      <= 1'b0;
       s3_info     <= {INFO_W{1'b0}};
       s3_hdr      <= 128'b0;
       s3_time     <= 12'b0;
@@ -175,6 +182,7 @@ module cm_rxd_rb (
       s3_bus      <= s2_bus;
       s3_two      <= s2_two;
       s3_hrt      <= s2_hrt;
+      s3_flr      <= s2_flr;
       s3_info     <= s2_info;
       s3_hdr      <= s2_hdr;
       s3_time     <= s2_time;
@@ -226,6 +234,7 @@ module cm_rxd_rb (
       res_status_q      <= 3'b0;
       res_data_q        <= {CM_RB_DATA_W{1'b0}};
       res_time_q        <= {CM_TIME_W{1'b0}};
+      res_flr_q         <= 1'b0;
     end else begin
       rxd_ctl_err_valid <= s3_done && end_err;
       rxd_ctl_err_func <= s3_info[CM_RI_FUNC_LO+:CM_FUNC_W];
@@ -240,6 +249,7 @@ module cm_rxd_rb (
       res_status_q <= end_status;
       res_data_q <= end_data;
       res_time_q <= s3_time;
+      res_flr_q <= s3_flr;
     end
   end
 

@@ -335,6 +335,7 @@ module cm_top (
       .rxd_ctl_err_type(rxd_ctl_err_type),
       .rxd_ctl_err_hdr(rxd_ctl_err_hdr),
       .ctl_func_ok(ctl_func_ok),
+      .ctl_flr_busy(ctl_flr_busy),
       .ctl_ready(ctl_ready)
   );
 

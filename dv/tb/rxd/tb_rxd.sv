@@ -16,6 +16,8 @@ module tb_rxd;
   localparam logic [2:0] E_CORR = 3'd5;
   localparam logic [2:0] E_UNCORR = 3'd6;
 
+  localparam int CD_FLR = 66;  // completion descriptor: request taken in FLR
+
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -164,6 +166,7 @@ module tb_rxd;
       .rxd_atc_data     (rxd_atc_data),
       .rxd_atc_func     (rxd_atc_func),
       .ctl_func_ok      (ctl_func_ok),
+      .ctl_flr_busy     (ctl_flr_busy),
       .ctl_ready        (ctl_ready),
       .rxd_ctl_err_valid(rxd_ctl_err_valid),
       .rxd_ctl_err_func (rxd_ctl_err_func),
@@ -525,7 +528,8 @@ module tb_rxd;
   // Every case ends with its completions, tracker requests and error records
   // counted against what the specification asks for.
   task automatic expect_case(string name, int n_cpl, logic [2:0] status, int n_err,
-                             logic [2:0] etype, logic [127:0] hdr, logic [5:0] func);
+                             logic [2:0] etype, logic [127:0] hdr, logic [5:0] func,
+                             bit in_flr = 0);
     settle();
     check(cpl_q.size() == n_cpl, $sformatf(
           "%s: %0d completions, expected %0d", name, cpl_q.size(), n_cpl));
@@ -535,6 +539,8 @@ module tb_rxd;
       check(cpl_q[0].desc[21:6] == hdr[63:48], $sformatf("%s: requester ID", name));
       check(cpl_q[0].desc[31:22] == {hdr[23], hdr[19], hdr[47:40]}, $sformatf("%s: tag", name));
       check(cpl_q[0].desc[5:0] == func, $sformatf("%s: completer function", name));
+      check(cpl_q[0].desc[CD_FLR] == in_flr, $sformatf(
+            "%s: FLR flag %b, expected %b", name, cpl_q[0].desc[CD_FLR], in_flr));
     end
     check(err_q.size() == n_err, $sformatf(
           "%s: %0d error records, expected %0d", name, err_q.size(), n_err));
@@ -1217,7 +1223,17 @@ module tb_rxd;
     check(ctl_flr_busy[32:4] == 0 && ctl_flr_busy[2:0] == 0, "only VF 3 in FLR");
     hdr = mk_mem(0, 0, 64'h0004, 1, 4'hF, 4'h0, new_tag());
     send(hdr, 0, 3);
-    expect_case("MRd to VF 3 in FLR", 1, ST_UR, 1, E_UR, hdr, 3);
+    expect_case("MRd to VF 3 in FLR", 1, ST_UR, 1, E_UR, hdr, 3, 1);
+    hdr = mk_mem(0, 0, 64'h1040, 16, 4'hF, 4'hF, new_tag());
+    send(hdr, 0, 3);
+    expect_case("window read of VF 3 in FLR", 1, ST_UR, 1, E_UR, hdr, 3, 1);
+    hdr = mk_mem(0, 0, 64'h0004, 1, 4'hF, 4'h0, new_tag());
+    hdr[14] = 1'b1;
+    send(hdr, 0, 3);
+    expect_case("poisoned MRd to VF 3 in FLR", 1, ST_UR, 1, E_POISON, hdr, 3, 1);
+    hdr = mk_mem(0, 0, 64'h0004, 1, 4'hF, 4'h0, new_tag());
+    send(hdr, 0, 4);
+    expect_case("MRd to VF 4 beside the FLR", 1, ST_SC, 0, E_UR, hdr, 4);
     settle(100);
     check(!flr_done[3], "flr_done waits for the tracker");
     hrt_hold[3] <= 1'b0;
@@ -1237,6 +1253,12 @@ module tb_rxd;
     settle(4);
     check(&ctl_flr_busy, "PF FLR puts every VF in FLR");
     check(ctl_func_ok == 0, "no function ok during PF FLR");
+    hdr = mk_mem(0, 0, 64'h0004, 1, 4'hF, 4'h0, new_tag());
+    send(hdr, 0, 0);
+    expect_case("MRd to the PF in FLR", 1, ST_UR, 1, E_UR, hdr, 0, 1);
+    hdr = mk_mem(0, 0, 64'h0004, 1, 4'hF, 4'h0, new_tag());
+    send(hdr, 0, 20);
+    expect_case("MRd to VF 20 in the PF FLR", 1, ST_UR, 1, E_UR, hdr, 20, 1);
     settle(200);
     check(!flr_done[0], "PF flr_done waits for VF 20");
     check(ctl_flr_busy[20] && ctl_flr_busy[19:1] == 0, "other VFs finished");
@@ -1261,7 +1283,7 @@ module tb_rxd;
     check(!ctl_func_ok[9], "VF 9 stays UR until its reset ends");
     hdr = mk_mem(0, 0, 64'h0000, 1, 4'hF, 4'h0, new_tag());
     send(hdr, 0, 9);
-    expect_case("MRd to VF 9 after VF Enable", 1, ST_UR, 1, E_UR, hdr, 9);
+    expect_case("MRd to VF 9 after VF Enable", 1, ST_UR, 1, E_UR, hdr, 9, 1);
     hrt_hold[9] <= 1'b0;
     settle(100);
     check(ctl_func_ok == {33{1'b1}}, "all ok after the VF resets");
