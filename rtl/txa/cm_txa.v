@@ -121,7 +121,7 @@ module cm_txa (
   localparam BUF_AW = 3;
   localparam SNAP_W = CM_SNAP_W;
   localparam PEND_W = 6;  // TLPs of one function held, at most 48
-  localparam OUT_W = CM_FUNC_W + 2 + CM_BEAT_W;
+  localparam OUT_W = CM_FUNC_W + 3 + CM_BEAT_W;
 
   function kill_of;
     input [NF-1:0] vec;
@@ -235,6 +235,7 @@ module cm_txa (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [        PORTS*2-1:0] head_src;
   wire [          PORTS-1:0] head_kill;
+  wire [          PORTS-1:0] head_flr;
   wire [          PORTS-1:0] any_expired;
   wire [          PORTS-1:0] head_take;
   wire [          PORTS-1:0] beat_valid;
@@ -269,6 +270,7 @@ module cm_txa (
           .head_snap(head_snap[p*SNAP_W+:SNAP_W]),
           .head_src(head_src[p*2+:2]),
           .head_kill(head_kill[p]),
+          .head_flr(head_flr[p]),
           .any_expired(any_expired[p]),
           .head_take(head_take[p]),
           .beat_valid(beat_valid[p]),
@@ -364,12 +366,14 @@ module cm_txa (
   reg cur_mark_q;
   reg cur_credit_q;  // credits were counted at the grant
   reg cur_drop_q;  // its beats are being dropped
+  reg cur_flr_q;  // left out of the pending count
   reg parked_q;
   reg [CM_TXA_PORT_W-1:0] parked_port_q;
   reg [CM_FUNC_W-1:0] parked_func_q;
   reg [1:0] parked_src_q;
   reg [CM_NEED_W-1:0] parked_need_q;
   reg parked_mark_q;
+  reg parked_flr_q;
   wire out_full;
   wire cur_beat_valid = beat_valid[cur_port_q];
   wire cur_beat_eop = beat_eop[cur_port_q];
@@ -419,12 +423,14 @@ module cm_txa (
       cur_mark_q    <= 1'b0;
       cur_credit_q  <= 1'b0;
       cur_drop_q    <= 1'b0;
+      cur_flr_q     <= 1'b0;
       parked_q      <= 1'b0;
       parked_port_q <= {CM_TXA_PORT_W{1'b0}};
       parked_func_q <= {CM_FUNC_W{1'b0}};
       parked_src_q  <= 2'd0;
       parked_need_q <= {CM_NEED_W{1'b0}};
       parked_mark_q <= 1'b0;
+      parked_flr_q  <= 1'b0;
     end else begin
       cur_mark_q <= cur_kill;
       if (grant) begin
@@ -437,6 +443,7 @@ module cm_txa (
         cur_mark_q    <= head_kill[grant_port];
         cur_credit_q  <= !head_kill[grant_port];
         cur_drop_q    <= 1'b0;
+        cur_flr_q     <= head_flr[grant_port];
       end else if (resume) begin
         cur_started_q <= 1'b0;
         cur_port_q    <= parked_port_q;
@@ -446,6 +453,7 @@ module cm_txa (
         cur_mark_q    <= parked_kill;
         cur_credit_q  <= 1'b1;
         cur_drop_q    <= 1'b0;
+        cur_flr_q     <= parked_flr_q;
       end else if (open) begin
         cur_active_q <= 1'b0;
       end else if (stream) begin
@@ -461,6 +469,7 @@ module cm_txa (
         parked_src_q  <= cur_src_q;
         parked_need_q <= cur_need_q;
         parked_mark_q <= cur_kill;
+        parked_flr_q  <= cur_flr_q;
       end else if (resume) begin
         parked_q <= 1'b0;
       end
@@ -524,7 +533,11 @@ module cm_txa (
       .rst_n(rst_n),
       .push(push),
       .push_data({
-        cur_func_q, beat_sop[cur_port_q], cur_beat_eop, beat_data[cur_port_q*CM_BEAT_W+:CM_BEAT_W]
+        cur_func_q,
+        cur_flr_q,
+        beat_sop[cur_port_q],
+        cur_beat_eop,
+        beat_data[cur_port_q*CM_BEAT_W+:CM_BEAT_W]
       }),
       .pop(tx_valid && tx_ready),
       .pop_data(out_head),
@@ -535,6 +548,7 @@ module cm_txa (
   /* verilator lint_on PINCONNECTEMPTY */
 
   wire [CM_FUNC_W-1:0] out_func = out_head[OUT_W-1-:CM_FUNC_W];
+  wire                 out_flr = out_head[CM_BEAT_W+2];
 
   assign tx_valid = !out_empty;
   assign tx_sop   = out_head[CM_BEAT_W+1];
@@ -545,8 +559,11 @@ module cm_txa (
   // Counted from the first beat taken on a port to the last beat sent on TX,
   // or to the first beat dropped. Requests are also counted until they start
   // or are dropped, so that those of a function in FLR, which the arbiter
-  // drops whatever the credits, are left out.
+  // drops whatever the credits, are left out. Completions of requests that RX
+  // decode took during an FLR are never counted, so an FLR does not wait for
+  // requests that keep arriving while it runs.
   wire tx_last = tx_valid && tx_ready && tx_eop;
+  wire rxd_counted = in_first[RXD] && !rxd_txa_data[CM_CD_FLR];
   wire pst_req_first = in_first[PST] && (pst_src != SRC_INV);
 
   genvar f;
@@ -554,14 +571,14 @@ module cm_txa (
     for (f = 0; f < CM_NFUNC; f = f + 1) begin : g_pend
       reg [PEND_W-1:0] count_q;
       reg [PEND_W-1:0] requests_q;
-      wire [       2:0] arrive = {2'd0, in_first[RXD] && (rxd_txa_data[CM_CD_FUNC_LO+:CM_FUNC_W] == f)} +
+      wire [       2:0] arrive = {2'd0, rxd_counted && (rxd_txa_data[CM_CD_FUNC_LO+:CM_FUNC_W] == f)} +
                                  {2'd0, in_first[HRT] && (hrt_txa_data[CM_CD_FUNC_LO+:CM_FUNC_W] == f)} +
                                  {2'd0, in_first[EXP] && (hrt_txa_exp_data[CM_CD_FUNC_LO+:CM_FUNC_W] == f)} +
                                  {2'd0, in_first[PST] && (pst_data[CM_PD_FUNC_LO+:CM_FUNC_W] == f)} +
                                  {2'd0, in_first[REQ] && (atc_txa_req_data[CM_TD_FUNC_LO+:CM_FUNC_W] == f)};
       wire [       1:0] arrive_req = {1'b0, pst_req_first && (pst_data[CM_PD_FUNC_LO+:CM_FUNC_W] == f)} +
                                        {1'b0, in_first[REQ] && (atc_txa_req_data[CM_TD_FUNC_LO+:CM_FUNC_W] == f)};
-      wire leave = tx_last && (out_func == f);
+      wire leave = tx_last && !out_flr && (out_func == f);
       wire dropped = first && withdraw && (cur_func_q == f);
       wire begun = first && cur_may_drop && (cur_func_q == f);
 

@@ -9,7 +9,8 @@ module cm_txa_hdr #(
     output reg  [         `CM_BEAT_W-1:0] header,
     output wire [         `CM_FUNC_W-1:0] func,
     output reg  [         `CM_NEED_W-1:0] data_need,
-    output wire                           expired
+    output wire                           expired,
+    output wire                           flr         // completion of a request taken in FLR
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -154,5 +155,6 @@ module cm_txa_hdr #(
   end
 
   assign expired = (KIND == KIND_CPL) && desc[CM_CD_EXPIRED];
+  assign flr = (KIND == KIND_CPL) && desc[CM_CD_FLR];
 
 endmodule

@@ -30,6 +30,7 @@ module cm_txa_port #(
     output wire [`CM_SNAP_W-1:0] head_snap,
     output wire [           1:0] head_src,
     output wire                  head_kill,    // the head TLP is withdrawn
+    output wire                  head_flr,     // completion of a request taken in FLR
     output wire                  any_expired,
     input  wire                  head_take,
 
@@ -51,7 +52,7 @@ module cm_txa_port #(
   localparam KIND_PST = 1;
   localparam KIND_REQ = 2;
   localparam BEAT_W = CM_BEAT_W;
-  localparam META_W = CM_FUNC_W + CM_NEED_W + CM_SNAP_W + 1 + 2;
+  localparam META_W = CM_FUNC_W + CM_NEED_W + CM_SNAP_W + 1 + 1 + 2;
   localparam BUF_W = BEAT_W + 2;
   localparam [1:0] SRC_INV = 2'd2;  // invalidate completions are never withdrawn
 
@@ -132,6 +133,7 @@ module cm_txa_port #(
   wire [CM_FUNC_W-1:0] func;
   wire [CM_NEED_W-1:0] need;
   wire                 expired;
+  wire                 flr;
 
   cm_txa_hdr #(
       .KIND(KIND)
@@ -141,7 +143,8 @@ module cm_txa_port #(
       .header(header),
       .func(func),
       .data_need(need),
-      .expired(expired)
+      .expired(expired),
+      .flr(flr)
   );
 
   // WITHDRAWAL MARKS
@@ -194,7 +197,7 @@ module cm_txa_port #(
   // back. Until then the hold register keeps its description and mark.
   reg  [   META_W-1:0] meta_hold_q;
   reg                  hold_mark_q;
-  wire [   META_W-1:0] meta_new = {func, need, in_snap_q, expired, in_src_q};
+  wire [   META_W-1:0] meta_new = {func, need, in_snap_q, expired, flr, in_src_q};
   wire [   META_W-1:0] meta_head;
   wire                 meta_empty;
   wire                 meta_push = move && in_eop_q;
@@ -237,7 +240,7 @@ module cm_txa_port #(
   wire head_expired;
 
   assign head_valid = !meta_empty;
-  assign {head_func, head_need, head_snap, head_expired, head_src} = meta_head;
+  assign {head_func, head_need, head_snap, head_expired, head_flr, head_src} = meta_head;
 
   // MARKS OF WHOLE TLPS
   // One mark per description, with its own copy of the function, so that

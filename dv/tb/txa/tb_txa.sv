@@ -26,6 +26,7 @@ class txa_tlp;
   int             posted_before;  // posted TLPs taken in earlier cycles
   int             posted_upto;  // the same, with one taken in its own cycle
   bit             lost;  // its function was killed while it waited
+  bit             in_flr;  // register completion of a request taken in FLR
 endclass
 
 module tb_txa;
@@ -179,6 +180,7 @@ module tb_txa;
   int            withdraw_pct;
   int            kill_gap;  // mean cycles between kill events, 0 for none
   int            kill_funcs;  // TLPs go to functions 0 to kill_funcs - 1
+  int            flr_pct;  // register completions flagged as taken in FLR
   bit            with_resets;
   bit            stream;
   bit            tight;
@@ -250,6 +252,7 @@ module tb_txa;
   int            n_withdrawn;
   int            n_killed;
   int            n_kill_checks;
+  int            n_flr_cpl;
   int            max_passed;
   longint        last_tx_cycle;
 
@@ -333,7 +336,11 @@ module tb_txa;
         t.lower_addr = 7'($urandom);
         t.byte_count = 12'($urandom);
         if (port == RXD) begin
-          if (chance(15) && !stream) begin
+          if (chance(flr_pct)) begin
+            t.len = 0;
+            t.status = CM_CPL_UR;
+            t.in_flr = 1;
+          end else if (chance(15) && !stream) begin
             t.len = 0;
             t.status = chance(50) ? CM_CPL_UR : CM_CPL_CA;
           end else begin
@@ -359,6 +366,7 @@ module tb_txa;
         desc[CM_CD_BC_LO+:12] = t.byte_count;
         desc[CM_CD_LEN_LO+:5] = 5'(t.len);
         desc[CM_CD_EXPIRED] = t.expired;
+        desc[CM_CD_FLR] = t.in_flr;
         data_dw = t.len;
       end
       PST: begin
@@ -667,8 +675,10 @@ module tb_txa;
     tx_beat = 1;
   endtask
 
+  // Completions of requests taken in FLR are never pending
   task automatic tx_end();
-    pending[tx_cur.func]--;
+    if (tx_cur.in_flr) n_flr_cpl++;
+    else pending[tx_cur.func]--;
     n_tlp[tx_cur.port]++;
     tx_cur = null;
   endtask
@@ -832,7 +842,7 @@ module tb_txa;
             p_cur[p].posted_before = posted_taken;
             p_cur[p].posted_upto   = posted_taken + ((taken[PST] && p_beat[PST] == 0) ? 1 : 0);
             qpush(p_cur[p]);
-            pending[p_cur[p].func]++;
+            if (!p_cur[p].in_flr) pending[p_cur[p].func]++;
             if (p == PST || p == NPR) begin
               pending_req[p_cur[p].func]++;
               if (p == PST) waiting_pst.push_back(p_cur[p]);
@@ -975,6 +985,13 @@ module tb_txa;
         kill_funcs = 4;
         rate_pct = '{30, 30, 60, 30, 3};
       end
+      "flr_cpl": begin
+        tight = 1;
+        kill_gap = 40;
+        kill_funcs = 4;
+        flr_pct = 40;
+        rate_pct = '{60, 30, 60, 30, 3};
+      end
       "stream": begin
         stream = 1;
         ready_pct = 100;
@@ -1046,6 +1063,10 @@ module tb_txa;
       $display("tb_txa %s: %0d requests reported, %0d of them dropped", test, n_kill_checks,
                n_killed);
       if (n_killed == 0) fail("no request was dropped");
+    end
+    if (flr_pct > 0) begin
+      $display("tb_txa %s: %0d completions of requests taken in FLR sent", test, n_flr_cpl);
+      if (n_flr_cpl == 0) fail("no completion of a request taken in FLR was sent");
     end
     if (n_tlp[RXD] == 0 || n_tlp[HRT] == 0 || n_tlp[PST] == 0 || n_tlp[NPR] == 0 ||
         n_tlp[EXP] == 0) begin

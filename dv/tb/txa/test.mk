@@ -52,3 +52,8 @@ TESTS += txa_kill
 txa_kill.files := $(TXA_FILES)
 txa_kill.top := tb_txa
 txa_kill.args := +TEST=kill +CYCLES=30000
+
+TESTS += txa_flr_cpl
+txa_flr_cpl.files := $(TXA_FILES)
+txa_flr_cpl.top := tb_txa
+txa_flr_cpl.args := +TEST=flr_cpl +CYCLES=30000
