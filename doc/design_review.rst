@@ -435,6 +435,21 @@ Faults found in the released block, with the tests that showed them.
        new test starts. CND_STATUS bit 3 still falls at the write.
      - named_kat_drain, and the conditioner checker asserts the flag while
        a digest is offered
+   * - A4
+     - A guest that kept reads outstanding to its VF held the VF's FLR
+       until 10 to 18 cycles after its last read, because the UR
+       completions made for requests arriving during the FLR counted among
+       the VF's pending TLPs and one of them was always in the TX arbiter.
+       With posted credits held, such a completion queued behind posted
+       TLPs also made the FLR wait for the credits. An FLR of the PF with
+       its VFs, and VF Enable falling, were held the same way.
+     - serious
+     - RX decode flags the completion of a request taken while its function
+       is in FLR, and the TX arbiter leaves flagged completions out of
+       ``txa_ctl_pending``. An FLR waits only for the completions of
+       requests that arrived before it.
+     - top-level FLR tests with reads kept outstanding (rec_flr_reads_vf,
+       rec_flr_reads_pf), txa_flr_cpl, rxd_smoke
 
 CTR_DRBG companion
 ==================

@@ -1439,11 +1439,13 @@ Resets
        are dropped; its translations are cleared; its pool is zeroized; its
        MSI-X state and registers return to reset values; its memory requests
        (ring writes, write-backs, messages and translation requests) that
-       the TX arbiter has taken but not started on TX are withdrawn, and its
-       other TLPs already queued, which are completions, leave; then
-       ``flr_done[f]`` rises. A window-read completion
-       whose words were taken before the FLR started is one of those queued
-       TLPs and leaves with its words. The registers of f keep their reset
+       the TX arbiter has taken but not started on TX are withdrawn. Then
+       ``flr_done[f]`` rises once every completion of f for a request that
+       arrived before the FLR has been sent, held reads completed with the
+       reset flag included. A window-read completion whose words were taken
+       before the FLR started is one of those and leaves with its words.
+       The UR completions of requests that arrive during the FLR are not
+       waited for. The registers of f keep their reset
        values until ``flr_req[f]`` falls, so events of f in that time are
        not counted. A VF FLR leaves the VF's POOL_CFG and HRT_CFG, which
        are PF registers.
@@ -1941,8 +1943,12 @@ have been accepted, and the three posted producers share the posted port's
 arbiter.
 
 ``txa_ctl_pending[32:0]`` marks functions with a TLP accepted but not yet
-sent, leaving out the memory requests of a function with bus mastering off
-or in FLR that have not started, because the arbiter withdraws them.
+sent. It leaves out the memory requests of a function with bus mastering off
+or in FLR that have not started, because the arbiter withdraws them, and
+every completion whose descriptor carries the FLR flag. RX decode sets that
+flag when ``ctl_flr_busy`` of the request's function is high as it takes the
+request's last beat, so function control waits for the completions of
+requests that came before an FLR and never for those that arrive during it.
 
 Function control
 ----------------

@@ -57,10 +57,12 @@ arbiter also have small benches that drive their ports directly.
      - rxd_smoke, rxd_smoke_rinit
      - every row of the error table, prefixed TLPs alone and back to back
        with normal ones under backpressure, register bus, rx_np_ok,
-       requester IDs, FLR sequences, error queue
+       requester IDs, FLR sequences, error queue, the FLR flag of every
+       completion (set for requests taken while their function is in FLR)
    * - TX arbiter
      - txa_random, txa_tight, txa_expired, txa_stream, txa_reset,
-       txa_withdraw, txa_kill, pmux_random, pmux_busy, pmux_withdraw
+       txa_withdraw, txa_kill, txa_flr_cpl, pmux_random, pmux_busy,
+       pmux_withdraw
      - headers decoded independently, credits, posted order, register
        completions behind posted, expired priority, withdrawn first beats
        never sent and never leaving a producer waiting; in txa_kill, bus
@@ -70,7 +72,10 @@ arbiter also have small benches that drive their ports directly.
        first beat on, dropped ones absent from TX and their credits given
        back. The arbiter's checker, bound in every bench with the arbiter,
        asserts that no memory request starts on TX unless its function had
-       bus mastering on and no FLR in the cycle before
+       bus mastering on and no FLR in the cycle before. In txa_flr_cpl,
+       40% of the register completions carry the FLR flag beside the kills
+       of txa_kill, and ``txa_ctl_pending`` is checked every cycle against
+       the bench's count, which leaves flagged completions out
 
 Top level
 =========
