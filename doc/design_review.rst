@@ -436,6 +436,20 @@ Faults found in the released block, with the tests that showed them.
      - named_kat_drain, and the conditioner checker asserts the flag while
        a digest is offered
    * - A4
+     - A guest that kept reads outstanding to its VF held the VF's FLR
+       until 10 to 18 cycles after its last read, because the UR
+       completions made for requests arriving during the FLR counted among
+       the VF's pending TLPs and one of them was always in the TX arbiter.
+       With posted credits held, such a completion queued behind posted
+       TLPs also made the FLR wait for the credits. An FLR of the PF with
+       its VFs, and VF Enable falling, were held the same way.
+     - serious
+     - RX decode flags the completion of a request taken while its function
+       is in FLR, and the TX arbiter leaves flagged completions out of
+       ``txa_ctl_pending``. An FLR waits only for the completions of
+       requests that arrived before it.
+     - rec_flr_reads_vf, rec_flr_reads_pf, txa_flr_cpl, rxd_smoke
+   * - A5
      - A refusal freed the seed intake when it was loaded onto the answer
        port rather than when the port took it. With a request of the
        function held and the refusal waiting for ``seed_rsp_ready`` or
@@ -444,8 +458,10 @@ Faults found in the released block, with the tests that showed them.
        still delivered.
      - minor
      - The intake stays closed until the refusal's beat has been taken, for
-       every refusal status.
-     - pool_seed_refusal_wait, top_seed_refusal_wait
+       every refusal status. A held request likewise stays held until the
+       last beat of its answer is taken, so a request offered while that
+       answer waits for the port is refused EMPTY.
+     - pool_seed_refusal_wait, pool_seed_held_wait, top_seed_refusal_wait
 
 CTR_DRBG companion
 ==================
