@@ -403,6 +403,19 @@ sent during the FLR must get UR, and the first register access after
        4,000 cycles, no posted TLP of the reset VF between ``flr_req`` and
        ``flr_done``, and nothing queued before the FLR reaches the host
        afterwards
+   * - rec_flr_reads_vf
+     - four reads of a VF kept outstanding through its FLR and after it, a
+       new one sent as each completes (16-DW and 2-DW window reads, FN_ID
+       and FN_LEVEL): ``flr_done`` within 4,000 cycles, every read answered
+       once, UR with its error record from 16 cycles after ``flr_req`` rises
+       until 16 cycles before it falls, and the reads open at ``flr_req``
+       answered and the VF's pool zero at ``flr_done``. A late ``flr_done``
+       stops the reads, and the log shows whether it follows
+   * - rec_flr_reads_pf
+     - the same for the PF, with two reads of each odd VF also kept
+       outstanding. The reset of each VF ends on its own, so a VF may
+       answer reads before the PF's ``flr_done``, but it never refuses one
+       after answering one. Only the PF's pool is judged at ``flr_done``
    * - rec_taken_held
      - posted and non-posted credits held for 10,000 cycles while a TLP
        taken by the TX arbiter waits: an FLR with a ring entry held ends
@@ -431,8 +444,11 @@ sent during the FLR must get UR, and the first register access after
 
 The entropy post-check runs after each of them, so a zero word, a repeated
 word or a word of a reset pool in any entry or read fails the test. The
-share, reset and zeroize tests start from a random state, and every test
-runs with limited posted credits returned after random delays.
+share, reset and zeroize tests start from a random state. rec_flr_reads_vf
+and rec_flr_reads_pf run with infinite credits and ``tx_ready`` high, and
+because their requests go on through the FLR they make no first register
+access after ``flr_done``. Every other test runs with limited posted credits
+returned after random delays.
 
 Translation cache
 =================

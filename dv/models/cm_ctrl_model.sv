@@ -477,6 +477,7 @@ class cm_ctrl_model;
     end
     e = outstanding[k];
     r = e.req;
+    r.cpl_status = t.cpl_status();
     outstanding.delete(k);
     reserved.delete(k);
     cpls_checked++;

@@ -55,6 +55,7 @@ class cm_req;
   int               epoch;
   bit               dropped;
   bit               done;
+  bit        [ 2:0] cpl_status;
   bit        [31:0] first_dw;  // first payload DW of its completion
   bit        [31:0] header_dw;  // window reads: payload DW0
 

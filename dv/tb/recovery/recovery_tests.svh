@@ -2395,3 +2395,228 @@ task automatic test_taken_held();
   ring_counts(fd, "taken_held VF 4");
   ring_counts(fe, "taken_held VF 5");
 endtask
+
+// REC_FLR_READS_VF AND REC_FLR_READS_PF
+// Reads of the reset function go on through the whole FLR, a new one sent as
+// soon as one completes, so RX never goes quiet for the function. Either
+// answer is taken from a request that arrives within 16 cycles of an edge.
+localparam int FLR_EDGE_CYCLES = 16;
+localparam int FLR_READS_VF = 6;
+localparam int FLR_READS_WAIT = 20000;
+
+bit kept_on[CM_NFUNC];
+cm_req kept_log[$];
+
+task automatic kept_loop(int f);
+  cm_req r;
+  while (kept_on[f]) begin
+    case ($urandom_range(3))
+      0: guest[f].window_read(CM_RD_MAX_DW, r);
+      1: guest[f].window_read(2, r);
+      2: guest[f].reg_read(CM_FN_ID, 1, r);
+      default: guest[f].reg_read(CM_FN_LEVEL, 1, r);
+    endcase
+    kept_log.push_back(r);
+  end
+endtask
+
+task automatic keep_reads(int f, int count);
+  guest[f].max_inflight = count;
+  kept_on[f] = 1;
+  fork
+    automatic int g = f;
+    kept_loop(g);
+  join_none
+endtask
+
+function automatic int kept_outstanding(int f);
+  return ctrl.inflight(guest[f].rid);
+endfunction
+
+// Inside a PF FLR the reset of each VF ends on its own, and the VF answers
+// normally from then on, so the VFs take either answer until flr_req falls
+task automatic edge_window(int f, bit on, bit with_vfs = 1);
+  ref_model.flr_either[f] = on;
+  if (f == 0 && with_vfs) for (int g = 1; g < CM_NFUNC; g++) ref_model.flr_either[g] = on;
+endtask
+
+function automatic bit reset_covers(int f, int g);
+  return g == f || f == 0;
+endfunction
+
+// Reads that surely arrived before flr_req and were not answered when it rose
+function automatic int open_before(int f, longint start, ref cm_req reads[$]);
+  reads.delete();
+  foreach (kept_log[i]) begin
+    cm_req r = kept_log[i];
+    if (reset_covers(f, r.func) && r.arrival != 0 && r.arrival < start - FLR_EDGE_CYCLES &&
+        !r.done)
+      reads.push_back(r);
+  end
+  return reads.size();
+endfunction
+
+// FLR with the reads going on. If flr_done is late, the reads are stopped and
+// the wait goes on, so that the log shows whether they were holding it.
+task automatic flr_under_reads(int f, string what, output longint latency,
+                               output bit finished);
+  cm_req open[$];
+  int open_count;
+  int unanswered = 0;
+  int dirty;
+  longint start;
+  longint stopped_at = -1;
+  if (f == 0) cut_pools(0, CM_NVF);
+  else cut_pools(f, f);
+  edge_window(f, 1);
+  repeat (FLR_EDGE_CYCLES) @(posedge clk);
+  ref_model.flr_begin(f);
+  vif.flr_req[f] <= 1'b1;
+  @(posedge clk);
+  start = vif.cycle;
+  flr_start_at[f] = start;
+  open_count = open_before(f, start, open);
+  $display("%s: flr_req[%0d] at cycle %0d, %0d reads of the reset functions open", what, f, start,
+           open_count);
+
+  // RESET RUNNING
+  while (!vif.flr_done[f] && vif.cycle < start + FLR_READS_WAIT) begin
+    @(posedge clk);
+    if (vif.cycle == start + FLR_EDGE_CYCLES) edge_window(f, 0, 0);
+  end
+  latency = vif.cycle - start;
+  check(vif.flr_done[f] && latency <= 4000, $sformatf(
+        "%s: flr_done[%0d] %s %0d cycles after flr_req with reads kept outstanding, limit 4000",
+        what,
+        f,
+        vif.flr_done[f] ? "rose" : "still low",
+        latency
+        ));
+  if (!vif.flr_done[f]) begin
+    foreach (kept_on[g]) kept_on[g] = 0;
+    stopped_at = vif.cycle;
+    while (!vif.flr_done[f] && vif.cycle < stopped_at + FLR_READS_WAIT) @(posedge clk);
+    $display("%s: reads stopped at cycle %0d, flr_done[%0d] %s %0d cycles later", what,
+             stopped_at, f, vif.flr_done[f] ? "rose" : "still low", vif.cycle - stopped_at);
+    latency  = vif.cycle - start;
+    finished = vif.flr_done[f];
+    if (!finished) return;
+  end
+  finished = 1;
+  flr_done_at[f] = vif.cycle;
+
+  // STATE AT FLR_DONE
+  foreach (open[i]) unanswered += !open[i].done;
+  check(unanswered == 0, $sformatf(
+        "%s: %0d of %0d reads open at flr_req unanswered at flr_done", what, unanswered,
+        open_count));
+  dirty = pool_nonzero(f);
+  check(dirty == 0, $sformatf(
+        "%s: pool of function %0d holds %0d nonzero words at flr_done", what, f, dirty));
+  $display("%s: flr_done[%0d] after %0d cycles (limit 4000), %0d reads outstanding to it", what,
+           f, latency, kept_outstanding(f));
+
+  // FALL
+  // flr_req is held a little past flr_done, which the handshake allows
+  edge_window(f, 1);
+  repeat (FLR_EDGE_CYCLES) @(posedge clk);
+  flr_expected[f] = 1;
+  vif.flr_req[f] <= 1'b0;
+  ref_model.flr_end(f);
+  repeat (2) @(posedge clk);
+  check(!vif.flr_done[f], $sformatf("%s: flr_done[%0d] still high a cycle after flr_req fell",
+                                    what, f));
+  flr_expected[f] = 0;
+  repeat (FLR_EDGE_CYCLES - 1) @(posedge clk);
+  edge_window(f, 0);
+endtask
+
+// A VF's own reset ends once, so no read of it is refused after one that it
+// answered. The earliest and latest cycle, counted from flr_req, at which a VF
+// answered again are given back.
+task automatic check_vf_resets(longint start, longint fall, string what, output longint first,
+                               output longint last);
+  first = -1;
+  last  = -1;
+  for (int g = 1; g <= CM_NVF; g++) begin
+    longint last_refused = -1;
+    longint first_kept = -1;
+    foreach (kept_log[i]) begin
+      cm_req r = kept_log[i];
+      if (r.func != g || !r.done || r.arrival <= start + FLR_EDGE_CYCLES ||
+          r.arrival >= fall - FLR_EDGE_CYCLES)
+        continue;
+      if (r.cpl_status == CM_CPL_UR) begin
+        if (r.arrival > last_refused) last_refused = r.arrival;
+      end else if (first_kept < 0 || r.arrival < first_kept) first_kept = r.arrival;
+    end
+    check(first_kept < 0 || last_refused <= first_kept + FLR_EDGE_CYCLES, $sformatf(
+          "%s: VF %0d answered a read that arrived at cycle %0d, then refused one that arrived at %0d",
+          what,
+          g,
+          first_kept,
+          last_refused
+          ));
+    if (first_kept < 0) continue;
+    if (first < 0 || first_kept - start < first) first = first_kept - start;
+    if (first_kept - start > last) last = first_kept - start;
+  end
+endtask
+
+// Four reads to the reset function, and for a PF FLR two to each odd VF
+task automatic test_flr_reads(bit pf);
+  string what = pf ? "flr_reads_pf" : "flr_reads_vf";
+  int f = pf ? 0 : FLR_READS_VF;
+  int readers[$];
+  int sent;
+  int answered = 0;
+  int during = 0;
+  int refused = 0;
+  int reset_flags = 0;
+  longint latency = -1;
+  longint fall;
+  bit finished;
+  boot(pf ? 16'h1500 : 16'h1400);
+  wait_healthy(SRC_ALL, 20000);
+  readers.push_back(f);
+  if (pf) for (int g = 1; g <= CM_NVF; g += 2) readers.push_back(g);
+
+  // READS IN A STEADY STATE
+  foreach (readers[i]) keep_reads(readers[i], readers[i] == f ? 4 : 2);
+  repeat (3000) @(posedge clk);
+  check(kept_outstanding(f) >= 3, $sformatf(
+        "%s: %0d reads outstanding to function %0d before the FLR", what, kept_outstanding(f), f));
+
+  flr_under_reads(f, what, latency, finished);
+
+  // READS GO ON AFTER THE FLR
+  if (kept_on[f]) repeat (3000) @(posedge clk);
+  foreach (kept_on[g]) kept_on[g] = 0;
+  wait_idle(8000);
+  sent = kept_log.size();
+  fall = flr_done_at[f] + FLR_EDGE_CYCLES;
+  foreach (kept_log[i]) begin
+    cm_req r = kept_log[i];
+    answered += r.done;
+    if (reset_covers(f, r.func) && r.arrival > flr_start_at[f] + FLR_EDGE_CYCLES &&
+        (!finished || r.arrival < fall - FLR_EDGE_CYCLES)) begin
+      during++;
+      refused += r.done && r.cpl_status == CM_CPL_UR;
+    end
+    if (r.done && r.label == "window read" && r.len >= 2 && r.header_dw[CM_EH_RESET])
+      reset_flags++;
+  end
+  if (pf && finished) begin
+    longint first;
+    longint last;
+    check_vf_resets(flr_start_at[0], fall, what, first, last);
+    if (first < 0) $display("%s: every VF read during the FLR refused", what);
+    else
+      $display("%s: VFs answering again from %0d to %0d cycles after flr_req", what, first, last);
+  end
+  check(answered == sent, $sformatf("%s: %0d of %0d reads answered", what, answered, sent));
+  check(during > 0, $sformatf("%s: no read of a reset function arrived during the FLR", what));
+  $display(
+      "%s: %0d reads sent, %0d answered, %0d arrived during the FLR and %0d of those got UR, %0d window reads ended with the reset flag",
+      what, sent, answered, during, refused, reset_flags);
+endtask

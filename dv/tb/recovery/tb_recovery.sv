@@ -185,6 +185,8 @@ module tb_top;
       "flr_queued_drop_late": test_flr_queued_drop(1);
       "wb_master_off": test_wb_master_off();
       "taken_held": test_taken_held();
+      "flr_reads_vf": test_flr_reads(0);
+      "flr_reads_pf": test_flr_reads(1);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -162,3 +162,17 @@ rec_taken_held.top := tb_top
 rec_taken_held.seed := 69
 rec_taken_held.args := +TEST=taken_held +MAX_CYCLES=1500000
 rec_taken_held.post := $(REC_CHECK) --min-blocks 40
+
+TESTS += rec_flr_reads_vf
+rec_flr_reads_vf.files := $(REC_FILES)
+rec_flr_reads_vf.top := tb_top
+rec_flr_reads_vf.seed := 70
+rec_flr_reads_vf.args := +TEST=flr_reads_vf +MAX_CYCLES=150000
+rec_flr_reads_vf.post := $(REC_CHECK) --min-blocks 12
+
+TESTS += rec_flr_reads_pf
+rec_flr_reads_pf.files := $(REC_FILES)
+rec_flr_reads_pf.top := tb_top
+rec_flr_reads_pf.seed := 71
+rec_flr_reads_pf.args := +TEST=flr_reads_pf +MAX_CYCLES=150000
+rec_flr_reads_pf.post := $(REC_CHECK) --min-blocks 20
