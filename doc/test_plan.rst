@@ -205,6 +205,15 @@ seed) are read when nothing is in flight.
        32 ask for seeds, for 200,000 cycles: at least 0.95 bits per cycle
        counting window bytes and 48 bytes per OK seed, and at least 10
        seeds delivered
+   * - top_seed_refusal_wait
+     - a VF holds a request on a pool that stopped sources leave below 16
+       words, and three more of its requests, each with the generation bit
+       the held one does not carry, are offered back to back. The first is
+       refused while ``seed_rsp_ready`` is held low for 1 to 11 cycles,
+       while another VF's OK answer waits on the port, or with the port
+       free: each refused EMPTY, ``seed_req_ready`` low from the cycle after
+       each take until the cycle in which the port takes its refusal's
+       beat, and the held request EMPTY at its deadline
 
 Seeds of a function whose own held reads keep its pool below 16 words wait
 behind the reads, so the seeding functions of top_seed_throughput ask for

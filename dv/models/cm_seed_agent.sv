@@ -36,6 +36,7 @@ class cm_seed_agent;
   int latency_bound = 2000;
   int immediate_bound = 16;  // cycles for an answer the design gives at once
   bit passive;  // an engine drives the port, the agent only watches it
+  bit back_to_back;  // seed_req_valid stays high while requests are pending
 
   // STATE
   bit gen[64];
@@ -95,17 +96,20 @@ class cm_seed_agent;
 
   // REQUESTS
   task request_loop();
+    bit chained = 0;
     vif.seed_req_valid <= 1'b0;
     forever begin
       cm_seed_req r;
-      @(posedge vif.clk);
+      if (!chained) @(posedge vif.clk);
+      chained = 0;
       if (!vif.rst_n || pending.size() == 0) continue;
       r = pending.pop_front();
       vif.seed_req_valid    <= 1'b1;
       vif.seed_req_instance <= 6'(r.func);
       vif.seed_req_gen      <= r.gen;
       do @(posedge vif.clk); while (!(vif.rst_n && vif.seed_req_ready) && vif.rst_n);
-      vif.seed_req_valid <= 1'b0;
+      chained = back_to_back && vif.rst_n && pending.size() > 0;
+      if (!chained) vif.seed_req_valid <= 1'b0;
       if (!vif.rst_n) begin
         r.dropped = 1;
         continue;

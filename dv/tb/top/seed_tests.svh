@@ -553,3 +553,214 @@
           "output %0.4f bits per cycle with seeds, below 0.95", bits_per_cycle));
     check(seeded >= 10, $sformatf("only %0d seeds delivered", seeded));
   endtask
+
+  // A function that holds a request is offered more of its requests back to
+  // back. Each is refused EMPTY, and its refusal waits for the port, behind
+  // seed_rsp_ready held low or behind the three beats of another function's
+  // OK answer. The port must take no request from the take until the
+  // refusal's beat has been taken.
+  localparam int REFUSAL_BURST = 3;
+  localparam int REFUSAL_SEEDS = 5;  // OK answers of the other function
+
+  bit watch_req_ready;
+  bit req_ready_at[longint];  // cycles with seed_req_ready high
+
+  always @(posedge clk)
+    if (watch_req_ready && vif.rst_n === 1'b1 && vif.seed_req_ready) req_ready_at[vif.cycle] = 1;
+
+  // Every request of a burst carries the generation bit that the held request
+  // does not, so that the agent tells their answers apart
+  task automatic refusal_burst(int f, cm_seed_req held, ref cm_seed_req burst[$]);
+    burst.delete();
+    for (int k = 0; k < REFUSAL_BURST; k++) begin
+      cm_seed_req r = seeds.request(f);
+      r.gen = !held.gen;
+      burst.push_back(r);
+    end
+    seeds.gen[f] = !held.gen;
+  endtask
+
+  task automatic wait_taken(cm_seed_req r, string what);
+    longint start = vif.cycle;
+    while (r.accepted < 0 && vif.cycle < start + 200) @(negedge clk);
+    check(r.accepted >= 0, $sformatf("%s: %s not taken within 200 cycles", what, r.describe()));
+  endtask
+
+  // seed_req_ready is low in the cycle after a take, and after a refused
+  // request until the cycle in which the port takes its refusal's beat
+  function automatic void check_port_rule(cm_seed_req r, cm_seed_req next, string what);
+    longint last;
+    if (r.accepted < 0 || !r.done) return;
+    last = r.held ? r.accepted + 1 : r.answered - 1;
+    for (longint c = r.accepted + 1; c <= last; c++) begin
+      if (!req_ready_at.exists(c)) continue;
+      if (r.held)
+        check(0, $sformatf("%s: seed_req_ready high in cycle %0d, the cycle after %s", what, c,
+                           r.describe()));
+      else if (next != null && next.accepted > r.accepted && next.accepted <= last)
+        check(0, $sformatf(
+              "%s: request gen %0d of function %0d taken at cycle %0d, while the refusal of the one taken at %0d waited until %0d",
+              what, next.gen, next.func, next.accepted, r.accepted, r.answered));
+      else
+        check(0, $sformatf(
+              "%s: seed_req_ready high in cycle %0d after %s, whose refusal the port took at %0d",
+              what, c, r.describe(), r.answered));
+      return;
+    end
+  endfunction
+
+  function automatic void judge_burst(cm_seed_req burst[$], cm_seed_req held, string what);
+    foreach (burst[i]) begin
+      check_status(burst[i], CM_SEED_EMPTY);
+      check_port_rule(burst[i], i + 1 < burst.size() ? burst[i+1] : null, what);
+    end
+    check(!held.done, $sformatf("%s: the held request was answered during the burst", what));
+    $display("%s: requests taken at %0d, %0d and %0d, their refusals at %0d, %0d and %0d", what,
+             burst[0].accepted, burst[1].accepted, burst[2].accepted, burst[0].answered,
+             burst[1].answered, burst[2].answered);
+  endfunction
+
+  // The refusal is due while seed_rsp_ready is low
+  task automatic refusal_stalled(int a, cm_seed_req held, int stall);
+    cm_seed_req burst[$];
+    string what = $sformatf(
+        "seed_refusal_wait, seed_rsp_ready low for %0d cycle%s after the take",
+        stall + 1,
+        stall == 0 ? "" : "s"
+    );
+    seeds.ready_pct = 0;
+    repeat (2) @(negedge clk);
+    refusal_burst(a, held, burst);
+    wait_taken(burst[0], what);
+    repeat (stall) @(negedge clk);
+    seeds.ready_pct = 100;
+    foreach (burst[i]) seeds.wait_answer(burst[i], 200);
+    judge_burst(burst, held, what);
+  endtask
+
+  // The refusal is due while another function's OK answer waits on the port,
+  // whose beats go from the given number of cycles after the take
+  task automatic refusal_behind_ok(int a, int b, cm_seed_req held, int delay);
+    cm_seed_req burst[$];
+    cm_seed_req ok;
+    longint start;
+    longint shown;
+    string what = $sformatf(
+        "seed_refusal_wait, behind an OK answer sent from the %0d%s cycle after the take",
+        delay + 2,
+        delay == 0 ? "nd" : delay == 1 ? "rd" : "th"
+    );
+    seeds.ready_pct = 0;
+    repeat (2) @(negedge clk);
+    ok = seeds.request(b);
+    start = vif.cycle;
+    while (!(vif.seed_rsp_valid && vif.seed_rsp_instance == 6'(b)) && vif.cycle < start + 200)
+      @(negedge clk);
+    shown = vif.cycle;
+    check(vif.seed_rsp_valid && vif.seed_rsp_instance == 6'(b) &&
+              vif.seed_rsp_status == CM_SEED_OK, $sformatf(
+          "%s: case not reached, no OK answer of function %0d on the port", what, b));
+    refusal_burst(a, held, burst);
+    wait_taken(burst[0], what);
+    repeat (delay) @(negedge clk);
+    seeds.ready_pct = 100;
+    seeds.wait_answer(ok, 200);
+    foreach (burst[i]) seeds.wait_answer(burst[i], 200);
+    check_status(ok, CM_SEED_OK);
+    check_port_rule(ok, burst[0], what);
+    judge_burst(burst, held, what);
+    check(ok.answered > burst[0].accepted + 1, $sformatf(
+          "%s: case not reached, the OK answer left at %0d before the refusal was due", what,
+          ok.answered));
+    $display("%s: OK answer of function %0d on the port from %0d, its last beat at %0d", what, b,
+             shown, ok.answered);
+  endtask
+
+  // The same with seed_rsp_ready high, the OK request taken just ahead of the burst
+  task automatic refusal_port_free(int a, int b, cm_seed_req held);
+    cm_seed_req burst[$];
+    cm_seed_req ok;
+    string what = "seed_refusal_wait, port free";
+    ok = seeds.request(b);
+    refusal_burst(a, held, burst);
+    seeds.wait_answer(ok, 200);
+    foreach (burst[i]) seeds.wait_answer(burst[i], 200);
+    check_status(ok, CM_SEED_OK);
+    check_port_rule(ok, burst[0], what);
+    judge_burst(burst, held, what);
+    $display("%s: OK request of function %0d taken at %0d, its last beat at %0d", what, b,
+             ok.accepted, ok.answered);
+  endtask
+
+  // A request of the function that stays held until its deadline, on a pool
+  // that the stopped sources leave below 16 words
+  task automatic hold_one(int a, output cm_seed_req held);
+    bit [31:0] level;
+    longint arrival;
+    held = seeds.request(a);
+    wait_taken(held, "seed_refusal_wait");
+    repeat (50) @(posedge clk);
+    read_register(a, CM_FN_LEVEL, level, arrival);
+    check(!held.done && level[CM_LEVEL_W-1:0] < CM_SEED_TAKE_WORDS, $sformatf(
+          "seed_refusal_wait: case not reached, held request %s with %0d words in the pool",
+          held.done ? "answered" : "open", level[CM_LEVEL_W-1:0]));
+  endtask
+
+  task automatic test_seed_refusal_wait();
+    cm_seed_req held;
+    int a = 5;
+    int b = 6;
+    int stalls[] = '{0, 1, 3, 6, 10};
+    int delays[] = '{0, 1, 2};
+    bit [31:0] level = 0;
+    longint arrival;
+    longint start;
+    cm_req r;
+    set_sideband(1, CM_NVF, 16'h3C00, 16'h0001, 16'h0001);
+    all_sources(100);
+    start_env();
+    start_seeds();
+    seeds.back_to_back = 1;
+    apply_reset(20);
+    guest[0].reg_write(CM_POOL_CFG + 16'(4 * b), (32'(CM_CAP_MAX) << CM_POOL_CFG_CAP_LO) | 32'd8);
+    wait_all_healthy(20000);
+    ref_model.seed_health = SEED_HEALTH_UP;
+
+    // POOLS
+    // Window reads keep the other function active until its pool holds the
+    // words of every OK answer, and go on after the sources stop, so that
+    // digests still on their way land there too
+    start = vif.cycle;
+    while (level[CM_LEVEL_W-1:0] < (REFUSAL_SEEDS + 1) * CM_SEED_TAKE_WORDS &&
+           vif.cycle < start + 40000) begin
+      guest[b].window_read(2, r);
+      repeat (300) @(posedge clk);
+      read_register(b, CM_FN_LEVEL, level, arrival);
+    end
+    check(level[CM_LEVEL_W-1:0] >= (REFUSAL_SEEDS + 1) * CM_SEED_TAKE_WORDS, $sformatf(
+          "seed_refusal_wait: function %0d pool at %0d words", b, level[CM_LEVEL_W-1:0]));
+    all_sources(0);
+    repeat (10) begin
+      guest[b].window_read(2, r);
+      repeat (300) @(posedge clk);
+    end
+    repeat (1000) @(posedge clk);
+    watch_req_ready = 1;
+
+    // REFUSALS BEHIND SEED_RSP_READY LOW
+    hold_one(a, held);
+    foreach (stalls[i]) refusal_stalled(a, held, stalls[i]);
+    seeds.wait_answer(held, 2200);
+    check_status(held, CM_SEED_EMPTY);
+
+    // REFUSALS BEHIND AN OK ANSWER
+    hold_one(a, held);
+    foreach (delays[i]) refusal_behind_ok(a, b, held, delays[i]);
+    repeat (2) refusal_port_free(a, b, held);
+    seeds.wait_answer(held, 2200);
+    check_status(held, CM_SEED_EMPTY);
+
+    watch_req_ready = 0;
+    seed_idle(3000);
+    quiescent_checks(0, 8);
+  endtask

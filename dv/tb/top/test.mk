@@ -169,3 +169,10 @@ top_seed_throughput.top := tb_top
 top_seed_throughput.seed := 49
 top_seed_throughput.args := +TEST=seed_throughput +MAX_CYCLES=230000
 top_seed_throughput.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_seed_refusal_wait
+top_seed_refusal_wait.files := $(TB_TOP_FILES)
+top_seed_refusal_wait.top := tb_top
+top_seed_refusal_wait.seed := 50
+top_seed_refusal_wait.args := +TEST=seed_refusal_wait +MAX_CYCLES=80000
+top_seed_refusal_wait.post := $(TB_TOP_CHECK) --min-blocks 8
