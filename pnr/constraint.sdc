@@ -3,6 +3,23 @@ set clk_period 2083
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# CLOCK MARGINS
+# The clock is shared with the PCIe controller, and its period jitter takes
+# 40 ps, about 2 % of the period, from every setup path.
+set_clock_uncertainty -setup 40 [get_clocks clk]
+# Hold keeps 20 ps for the clock skew between units, which a unit laid out
+# alone does not see.
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# PORT DRIVE AND LOAD
+# A BUFx2 drives every input but the clock, as the top-level buffer on the net
+# drives a unit pin.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+# An output drives four BUFx2 inputs (0.51 fF each in the SS Liberty, 0.58 fF
+# in the FF one) and about 10 um of wire at the platform's 0.17 fF/um, so
+# 4 fF.
+set_load 4 [all_outputs]
+
 # The design's name reads as an object in synthesis and as a string in the
 # router.
 set design [current_design]
