@@ -17,28 +17,41 @@ def metrics(name):
 final = metrics('6_report.json')
 route = metrics('5_2_route.json')
 
-# Open nets, and the worst slack over the clock and reset groups per corner
+# Open nets, and the worst slack over the clock and reset groups, from the
+# sign-off run of each corner. A run that read a Liberty view of the other
+# corner counts as missing, so BC comes from the FF Liberty alone.
+CORNERS = ('WC', 'BC')
+FOREIGN_VIEW = {'WC': '_FF_', 'BC': '_SS_'}
 corners = {}
 unrouted = None
-signoff_log = work / 'signoff.log'
-if signoff_log.exists():
-    corner = None
+for corner in CORNERS:
+    signoff_log = work / f'signoff_{corner}.log'
+    if not signoff_log.exists():
+        continue
+    tables = None
+    foreign = False
     for line in signoff_log.read_text().splitlines():
+        match = re.match(r'^liberty (\S+)', line)
+        if match:
+            foreign = foreign or FOREIGN_VIEW[corner] in match.group(1)
+            continue
         match = re.match(r'^nets \d+ unrouted (\d+)', line)
         if match:
-            unrouted = int(match.group(1))
+            unrouted = max(unrouted or 0, int(match.group(1)))
             continue
         match = re.match(r'^corner (\S+)', line)
         if match:
-            corner = match.group(1)
-            corners[corner] = []
+            tables = [] if match.group(1) == corner and not foreign else None
+            corners[corner] = tables
+            continue
+        if tables is None:
             continue
         if line.startswith('Group'):
-            corners[corner].append([])
+            tables.append([])
             continue
         match = re.match(r'^\S+\s+(-?[0-9.]+)$', line)
-        if match and corner and corners[corner]:
-            corners[corner][-1].append(float(match.group(1)))
+        if match and tables:
+            tables[-1].append(float(match.group(1)))
 
 minutes = '?'
 flow_log = work / 'flow.log'
@@ -58,7 +71,8 @@ fields = [
     f"area {final.get('finish__design__instance__area', 0):.0f}um2",
 ]
 slacks = []
-for name, tables in sorted(corners.items(), reverse=True):
+for name in CORNERS:
+    tables = corners.get(name) or []
     setup = min(tables[0]) if len(tables) > 0 and tables[0] else float('nan')
     hold = min(tables[1]) if len(tables) > 1 and tables[1] else float('nan')
     slacks += [setup, hold]
@@ -67,5 +81,5 @@ fields.append(f'{minutes} min')
 print('  '.join(fields))
 
 # Signed off: routed, no DRC error, and both corners met (NaN fails too)
-met = len(slacks) == 4 and all(slack >= 0 for slack in slacks)
+met = all(slack >= 0 for slack in slacks)
 sys.exit(0 if routed and drc == 0 and met else 1)
