@@ -290,7 +290,8 @@ endmodule
 
 // Output queue: bounded, and a full queue is never written. The record of
 // TLPs on the TX arbiter holds what the arbiter's posted port can, and the
-// arbiter reports each TLP as the record expects.
+// arbiter reports each TLP as the record expects. The valid's own register
+// follows the sender's state.
 module cm_dma_out_chk (
     input logic       clk,
     input logic       rst_n,
@@ -304,8 +305,15 @@ module cm_dma_out_chk (
     input logic       arb_head_used,
     input logic       arb_head_lost,
     input logic       txa_dma_done,
-    input logic       txa_dma_sent
+    input logic       txa_dma_sent,
+    input logic       active_q,
+    input logic       withdraw_q,
+    input logic       dma_txa_valid
 );
+
+  a_valid_register :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_txa_valid == (active_q && !withdraw_q))
+  else $error("cm_dma: TX valid register differs from an active head not being withdrawn");
 
   a_arb_room :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> arb_used_q != 4'b1111 || txa_dma_done)
@@ -411,5 +419,8 @@ bind cm_dma_out cm_dma_out_chk u_cm_dma_out_chk (
     .arb_head_used(arb_used_q[arb_rd_q]),
     .arb_head_lost(arb_lost_q[arb_rd_q]),
     .txa_dma_done(txa_dma_done),
-    .txa_dma_sent(txa_dma_sent)
+    .txa_dma_sent(txa_dma_sent),
+    .active_q(active_q),
+    .withdraw_q(withdraw_q),
+    .dma_txa_valid(dma_txa_valid)
 );

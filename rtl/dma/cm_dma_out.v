@@ -238,11 +238,14 @@ module cm_dma_out (
     end
   end
 
+  wire withdraw_next = first_offered && !withdraw_q && !beat_go && head_kill;
+  wire active_next = start || (active_q && !withdraw_q && !(beat_go && last_beat));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       withdraw_q <= 1'b0;
     end else begin
-      withdraw_q <= first_offered && !withdraw_q && !beat_go && head_kill;
+      withdraw_q <= withdraw_next;
     end
   end
 
@@ -250,16 +253,26 @@ module cm_dma_out (
     if (!rst_n) begin
       active_q <= 1'b0;
       beat_q   <= {BEAT_CNT_W{1'b0}};
-    end else if (start) begin
-      active_q <= 1'b1;
-      beat_q   <= {BEAT_CNT_W{1'b0}};
-    end else if (withdraw_q) begin
-      active_q <= 1'b0;
-    end else if (beat_go) begin
-      beat_q <= beat_q + 1'b1;
-      if (last_beat) begin
-        active_q <= 1'b0;
+    end else begin
+      active_q <= active_next;
+      if (start) begin
+        beat_q <= {BEAT_CNT_W{1'b0}};
+      end else if (!withdraw_q && beat_go) begin
+        beat_q <= beat_q + 1'b1;
       end
+    end
+  end
+
+  // The valid has a register of its own, kept low-true so that the register's
+  // inverting output drives the port with no gate between. The sender's budget
+  // on this net is a fifth of the period, and the clock tree takes most of it.
+  reg valid_n_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_n_q <= 1'b1;
+    end else begin
+      valid_n_q <= !(active_next && !withdraw_next);
     end
   end
 
@@ -285,7 +298,7 @@ module cm_dma_out (
   end
 
   assign send_ring     = send_ring_q;
-  assign dma_txa_valid = active_q && !withdraw_q;
+  assign dma_txa_valid = !valid_n_q;
   assign dma_txa_sop   = (beat_q == {BEAT_CNT_W{1'b0}});
   assign dma_txa_eop   = last_beat;
 
