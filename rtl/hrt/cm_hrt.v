@@ -81,13 +81,16 @@ module cm_hrt (
   localparam META_W = CM_RR_W;
   localparam ARR_W = CM_FUNC_W + CM_TIME_W + META_W;
 
-  // Job record: {func, read record, flags}
+  // Job record: {words, func, read record, flags}
   localparam JOB_RESET = 0;
   localparam JOB_EXPIRED = 1;
   localparam JOB_BUSY = 2;
   localparam JOB_WANT = 3;
   localparam JOB_META_LO = 4;
-  localparam JOB_W = CM_FUNC_W + META_W + JOB_META_LO;
+  localparam JOB_FUNC_LO = JOB_META_LO + META_W;
+  localparam JOB_WORDS_LO = JOB_FUNC_LO + CM_FUNC_W;
+  localparam JOB_WORDS_W = 4;
+  localparam JOB_W = JOB_WORDS_LO + JOB_WORDS_W;
   localparam INSIDE_W = 6;
   localparam CLAIM_W = CM_LEVEL_W;
 
@@ -288,12 +291,15 @@ module cm_hrt (
   wire arr_want = arr_multi & arr_nonempty;
 
   wire job_push = pick_fire | arr_job_fire;
-  wire [JOB_W-1:0] job_push_data = pick_fire ?
-      {pick_func, pick_meta, pick_want, 1'b0, pick_expired, pick_reset} :
-      {arr_func, arr_meta, arr_want, arr_busy, 1'b0, arr_reset};
   wire [CM_FUNC_W-1:0] job_push_func = pick_fire ? pick_func : arr_func;
   // A read of 16 DW asks for 15 words, which the 4-bit difference gives
-  wire [3:0] job_push_words = (pick_fire ? pick_meta[CM_RR_LEN_LO+:4] : arr_len[3:0]) - 1'b1;
+  wire [JOB_WORDS_W-1:0] job_push_words =
+      (pick_fire ? pick_meta[CM_RR_LEN_LO+:JOB_WORDS_W] : arr_len[JOB_WORDS_W-1:0]) - 1'b1;
+  // The job keeps its word count, so the pool request leaves no subtraction
+  // between the job slot and the request valid.
+  wire [JOB_W-1:0] job_push_data = pick_fire ?
+      {job_push_words, pick_func, pick_meta, pick_want, 1'b0, pick_expired, pick_reset} :
+      {job_push_words, arr_func, arr_meta, arr_want, arr_busy, 1'b0, arr_reset};
   wire job_push_want = pick_fire ? pick_want : arr_want;
 
   cm_fifo #(
@@ -312,7 +318,7 @@ module cm_hrt (
       .count    ()
   );
 
-  wire [CM_FUNC_W-1:0] job_func = job[JOB_W-1-:CM_FUNC_W];
+  wire [CM_FUNC_W-1:0] job_func = job[JOB_FUNC_LO+:CM_FUNC_W];
   wire [   META_W-1:0] job_meta = job[JOB_META_LO+:META_W];
 
   // COMPLETIONS
@@ -337,6 +343,7 @@ module cm_hrt (
       .job_la              (job_meta[CM_RR_LA_LO+:CM_LA_W]),
       .job_bc              (job_meta[CM_RR_BC_LO+:CM_BC_W]),
       .job_len             (job_meta[CM_RR_LEN_LO+:CM_RD_LEN_W]),
+      .job_words           (job[JOB_WORDS_LO+:JOB_WORDS_W]),
       .job_want            (job[JOB_WANT]),
       .job_busy            (job[JOB_BUSY]),
       .job_expired         (job[JOB_EXPIRED]),

@@ -16,6 +16,7 @@ module cm_hrt_cpl (
     input  wire [    `CM_LA_W-1:0] job_la,
     input  wire [    `CM_BC_W-1:0] job_bc,
     input  wire [`CM_RD_LEN_W-1:0] job_len,
+    input  wire [             3:0] job_words,    // words a pool request asks for
     input  wire                    job_want,     // take words from the pool
     input  wire                    job_busy,
     input  wire                    job_expired,
@@ -99,7 +100,6 @@ module cm_hrt_cpl (
   wire [JOB_W-1:0] head;
   wire infl_pop;
 
-  wire [CNT_W-1:0] job_words = job_len[CNT_W-1:0] - 1'b1;
   reg [CREDIT_W-1:0] credit_q;  // word FIFO slots not yet promised to a request
   wire credit_ok = (credit_q >= {2'b00, job_words});
 
