@@ -252,9 +252,13 @@ module cm_atc_slots (
   wire [SLW-1:0] fault_slot = cpl_valid ? cpl_slot : to_slot;
   wire [5:0] fault_func = cpl_valid ? cpl_func : func_q[to_slot];
   wire [1:0] fault_kind = cpl_valid ? cpl_kind : FAULT_TIMEOUT;
-  wire fault_second = fault_q[fault_func];
-  wire retry_cpl = cpl_fault && !fault_second;
-  wire retry_to = to_fault && !fault_second;
+  // A completion's retry reads the fault bit of its own function, which keeps
+  // the timeout pick and its slot decode off the path into the slot update.
+  wire cpl_second = fault_q[cpl_func];
+  wire to_second = fault_q[func_q[to_slot]];
+  wire fault_second = cpl_valid ? cpl_second : to_second;
+  wire retry_cpl = cpl_fault && !cpl_second;
+  wire retry_to = to_fault && !to_second;
   wire stop_now = fault_now && fault_second;
   wire [1:0] first_kind = fkind_q[fault_func];
   wire [2:0] stop_cause_now = (first_kind != fault_kind) ? 3'd7 : {1'b1, fault_kind};
