@@ -620,6 +620,11 @@ queued ahead of completions that are still waiting at the host.
        bus mastering goes off: no message within the same 9-beat bound, the
        pending bit reads 1, and the message arrives once bus mastering
        returns
+   * - ats_unexp_func
+     - translation completions with tags of no request, sent with an
+       ``rx_func`` of 33, 34, 45, 62 and 63 and twice for VF 2: one
+       unexpected-completion record each with its own ``rx_func`` and
+       header, and ATC_UNEXP 7
    * - ats_sweep_fault
      - a ring's retry answered with W clear, UR or CA while one fault is
        counted, and a sweep of its function held back by posted credits.

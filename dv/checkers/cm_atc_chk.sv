@@ -4,6 +4,9 @@ module cm_atc_chk (
     input logic [ 32:0] ats_en,
     input logic         rx_valid,
     input logic         rx_ready,
+    input logic         rx_sop,
+    input logic [127:0] rx_data,
+    input logic [  5:0] rx_func,
     input logic         lk_valid,
     input logic         lk_ready,
     input logic [  1:0] lk_kind,
@@ -27,6 +30,7 @@ module cm_atc_chk (
     input logic [127:0] inv_data,
     input logic         err_valid,
     input logic [  5:0] err_func,
+    input logic [127:0] err_hdr,
     input logic         inst_keep,
     input logic         clr_valid,
     input logic [  7:0] seq_next,
@@ -177,9 +181,63 @@ module cm_atc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill))
   else $error("cm_atc: fill pulse for two functions");
 
+  // An unexpected completion is reported with its own rx_func, which may name
+  // a function that does not exist. Records come in hand-over order, so each
+  // is matched by header against the completions handed over after the one
+  // matched before.
+  localparam int CPL_KEPT = 8;
+
+  typedef struct {
+    logic [127:0] hdr;
+    logic [5:0]   func;
+  } cpl_seen_t;
+
+  cpl_seen_t  cpl_seen[$];
+  logic       err_bad_q;
+  logic       err_found_q;
+  logic [5:0] err_func_q;
+  logic [5:0] cpl_func_q;
+
+  wire rx_is_inv = rx_data[CM_H_FMT_HI:CM_H_FMT_LO] == CM_FMT_4DW_D &&
+                   rx_data[CM_H_TYPE_HI:CM_H_TYPE_LO] == CM_TYPE_MSG_ID;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    int   k;
+    logic bad;
+    if (!rst_n) begin
+      cpl_seen.delete();
+      err_bad_q   <= 1'b0;
+      err_found_q <= 1'b0;
+      err_func_q  <= '0;
+      cpl_func_q  <= '0;
+    end else begin
+      k   = -1;
+      bad = 1'b0;
+      if (err_valid) begin
+        foreach (cpl_seen[i]) if (k < 0 && cpl_seen[i].hdr == err_hdr) k = i;
+        bad = k < 0 || cpl_seen[k].func != err_func;
+        cpl_func_q <= k >= 0 ? cpl_seen[k].func : '0;
+        for (int i = 0; i <= k; i++) void'(cpl_seen.pop_front());
+      end
+      err_bad_q   <= bad;
+      err_found_q <= k >= 0;
+      err_func_q  <= err_func;
+      if (rx_valid && rx_ready && rx_sop && !rx_is_inv) begin
+        cpl_seen.push_back('{rx_data, rx_func});
+        if (cpl_seen.size() > CPL_KEPT) void'(cpl_seen.pop_front());
+      end
+    end
+  end
+
   a_err_func :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_func < CM_NFUNC)
-  else $error("cm_atc: error report for function %0d", err_func);
+  assert property (@(posedge clk) disable iff (!rst_n) !err_bad_q)
+  else begin
+    if ($sampled(err_found_q))
+      $error("cm_atc: error record of function %0d for a completion of function %0d", $sampled(
+             err_func_q), $sampled(cpl_func_q));
+    else $error("cm_atc: error record of function %0d matches no completion handed over",
+                $sampled(err_func_q));
+  end
 
   // RESET
   // Outputs are checked from the second edge in reset, once the flops have
@@ -208,6 +266,9 @@ bind cm_atc cm_atc_chk u_cm_atc_chk (
     .ats_en(ats_en),
     .rx_valid(rxd_atc_valid),
     .rx_ready(atc_rxd_ready),
+    .rx_sop(rxd_atc_sop),
+    .rx_data(rxd_atc_data),
+    .rx_func(rxd_atc_func),
     .lk_valid(dma_atc_lk_valid),
     .lk_ready(atc_dma_lk_ready),
     .lk_kind(dma_atc_lk_kind),
@@ -231,6 +292,7 @@ bind cm_atc cm_atc_chk u_cm_atc_chk (
     .inv_data(atc_txa_inv_data),
     .err_valid(atc_ctl_err_valid),
     .err_func(atc_ctl_err_func),
+    .err_hdr(atc_ctl_err_hdr),
     .inst_keep(inst_keep),
     .clr_valid(clr_valid),
     .seq_next(seq_next),

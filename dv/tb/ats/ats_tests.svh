@@ -1258,3 +1258,30 @@ task automatic test_ats_sweep_fault();
   ring_counters(g);
   atc_counters(faults);
 endtask
+
+// ATS_UNEXP_FUNC
+// Translation completions whose tag matches no request, sent with an rx_func
+// of 33 to 63, a function that does not exist, and for VF 2 beside them. Each
+// gives one unexpected-completion record of its own rx_func with its header.
+task automatic test_ats_unexp_func();
+  int funcs[] = '{33, 2, 45, 34, 63, 2, 62};
+  bit [31:0] value;
+  longint start;
+  boot(16'h0A00);
+  wait_healthy(20000);
+  foreach (funcs[i]) begin
+    agent.send_bogus(funcs[i]);
+    repeat ($urandom_range(40, 2)) @(posedge clk);
+  end
+  start = vif.cycle;
+  while (agent.errors_taken < funcs.size() && vif.cycle < start + 2000) @(posedge clk);
+  check(agent.errors_taken == funcs.size(), $sformatf(
+        "ats_unexp_func: %0d unexpected-completion records for %0d completions",
+        agent.errors_taken, funcs.size()));
+  read_reg(0, CM_ATC_UNEXP, value);
+  check(value == funcs.size(), $sformatf("ats_unexp_func: ATC_UNEXP %0d after %0d completions",
+                                         value, funcs.size()));
+  quiesce(30000);
+  atc_counters(0);
+  $display("ats_unexp_func: %0d records, each of its completion's function", agent.errors_taken);
+endtask

@@ -71,6 +71,7 @@ module tb_top;
       "ats_master_off": test_ats_master_off();
       "ats_credits_zero": test_ats_credits_zero();
       "ats_sweep_fault": test_ats_sweep_fault();
+      "ats_unexp_func": test_ats_unexp_func();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

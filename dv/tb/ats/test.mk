@@ -115,3 +115,10 @@ ats_sweep_fault.top := tb_top
 ats_sweep_fault.seed := 73
 ats_sweep_fault.args := +TEST=ats_sweep_fault +MAX_CYCLES=1500000
 ats_sweep_fault.post := $(ATS_CHECK) --min-blocks 40
+
+TESTS += ats_unexp_func
+ats_unexp_func.files := $(ATS_FILES)
+ats_unexp_func.top := tb_top
+ats_unexp_func.seed := 74
+ats_unexp_func.args := +TEST=ats_unexp_func +MAX_CYCLES=100000
+ats_unexp_func.post := $(ATS_CHECK) --expect-none
