@@ -1028,9 +1028,11 @@ ring.
 
 The deadline is 1,536 cycles after the request is taken. A request that has
 not been granted its words by then is answered EMPTY. The last beat of every
-answer is on the port within 2,000 cycles of the request being taken, the
-read bound of window reads, while ``seed_rsp_ready`` stays high. The engine
-keeps it high out of reset and self-test.
+answer is on the port within 2,000 cycles of the request being taken, not
+counting cycles in which an answer beat waits with ``seed_rsp_ready`` low.
+Each request is timed on its own, also when other requests of its function
+overlap it. The engine keeps ``seed_rsp_ready`` high out of reset and
+self-test.
 
 An EMPTY at the deadline sets the function's seed-wanted flag. The flag
 keeps the function active, with its deficit, until its pool holds 16 words,

@@ -150,13 +150,15 @@ The seed tests run in the top-level bench with an engine model on the seed
 port (``dv/models/cm_seed_agent.sv``). It sends requests with the generation
 bit flipped each time, as the engine does, and takes every answer beat. The
 reference model judges each request by the rules of "Seeds" in the
-interface specification when it is taken, and the answer must be one that
-the rules allow. The agent checks that an OK answer is three beats and any
-other answer one beat without data, that every answer comes within 2,000
-cycles of its request while ``seed_rsp_ready`` stays high, and that a refusal
-comes within 16 cycles. It writes every OK seed into the delivered-block log,
-so the Python check follows seed words through the pool as it follows window
-and ring words. For a function whose pool gives only seeds and ring entries,
+interface specification in the cycle after it is taken, and the answer must
+be one that the rules allow. A request judged while the held request's
+answer is already on the port may be held or refused, and a refusal goes to
+the oldest refused request with its generation bit. The agent checks that an
+OK answer is three beats and any other answer one beat without data, that
+every answer comes within 2,000 cycles of its request while
+``seed_rsp_ready`` stays high, and that a refusal comes within 16 cycles. It
+writes every OK seed into the delivered-block log, so the Python check
+follows seed words through the pool as it follows window and ring words. For a function whose pool gives only seeds and ring entries,
 each seed must be the first 12 words of two whole digests. The 4 words a
 seed discards are marked used, and a seed word that reaches another function,
 or reaches its own twice, fails the test. FN_SEEDS and FN_WORDS (16 words per
@@ -196,6 +198,12 @@ seed) are read when nothing is in flight.
    * - top_seed_second
      - a second request of a function that holds one: EMPTY within 16
        cycles with its own generation bit, the held request answered later
+   * - top_seed_overlap
+     - with ``seed_rsp_ready`` high and the pools dry, a second request
+       taken two cycles before the first one's EMPTY, refused while that
+       answer leaves, and a third taken as the refusal leaves and held to
+       its own deadline; then requests of one function back to back for
+       2,600 cycles from a held request's take, exactly one of them held
    * - top_seed_ded
      - two flipped bits in a word of the two digests a seed takes: EMPTY
        before the deadline, no word of the two digests delivered, FN_DED 1
@@ -211,12 +219,15 @@ behind the reads, so the seeding functions of top_seed_throughput ask for
 seeds only.
 
 The pool checker (``dv/checkers/cm_pool_chk.sv``) adds assertions on the
-port and the seed takes: a second request of a function that has one open is
-answered within 16 cycles, no function has more than two open, every request
-is answered within 2,000 cycles not counting stalled cycles, a seed take is
-16 words or none, an OK answer is three beats that carry the first 12 of the
-16 words just taken, in order and none with a double error, and a stalled
-beat stays unchanged.
+port and the seed takes. Each request is timed from its own take to the last
+beat of its own answer, not counting cycles with an answer beat stalled, and
+must end within 2,000 such cycles. A request judged while its function holds
+another whose answer has not begun must be refused within 16 of them, and a
+one-beat refusal is matched to such a request before the held one when both
+carry the same generation bit. No function has more than two requests open,
+a seed take is 16 words or none, an OK answer is three beats that carry the
+first 12 of the 16 words just taken, in order and none with a double error,
+and a stalled beat stays unchanged.
 
 DMA rings and MSI-X
 ===================

@@ -34,6 +34,7 @@ module cm_pool_chk (
     input logic         seed_req_valid,
     input logic         seed_req_ready,
     input logic [  5:0] seed_req_instance,
+    input logic         seed_req_gen,
     input logic         seed_rsp_valid,
     input logic         seed_rsp_ready,
     input logic [  5:0] seed_rsp_instance,
@@ -242,38 +243,153 @@ module cm_pool_chk (
       })
   else $error("seed beat %0d does not carry its pool words in order", seed_beat_q);
 
-  // Per function: a second request while one is open is refused at once, and
-  // an answer comes within the bound, less the cycles the port was stalled
-  for (genvar f = 0; f < 33; f++) begin : g_seed
-    int open_q;
-    int age_q;
-    wire accept_f = seed_accept && seed_req_instance == f;
-    wire answer_f = seed_answered && seed_rsp_instance == f;
+  // REQUESTS AND THEIR ANSWERS
+  // Each request is timed from its take to the last beat of its own answer,
+  // less the cycles an answer beat waits on a stalled port. A request judged
+  // while the function holds another one whose answer has not begun must be
+  // refused within 16 such cycles. With a single generation bit a refusal
+  // and the held request can carry the same bit, so a one-beat answer other
+  // than OK goes to the oldest open request that had to be refused.
+  localparam int REFUSE_BOUND = 16;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        open_q <= 0;
-        age_q  <= 0;
-      end else begin
-        open_q <= open_q + accept_f - answer_f;
-        if (open_q + accept_f - answer_f == 0) age_q <= 0;
-        else if (!seed_stall) age_q <= age_q + 1;
-      end
+  typedef struct {
+    int          id;
+    logic [5:0]  func;
+    logic        gen;
+    logic        judged;
+    logic        refuse;  // the function held another request when this one was judged
+    logic        offered;  // the first beat of its answer has been on the port
+    int          age;
+  } seed_req_t;
+
+  seed_req_t seed_open[$];
+  int seed_holder[33];  // id of the request each function may hold, or -1
+  int seed_next_id;
+  int seed_open_max_q;
+  logic [5:0] seed_open_max_func_q;
+  int seed_age_max_q;
+  logic [5:0] seed_age_func_q;
+  int seed_refuse_age_q;
+  logic [5:0] seed_refuse_func_q;
+  logic seed_offer_seen;
+
+  function automatic int seed_answered_index(logic [5:0] func, logic gen, logic refusal);
+    int found = -1;
+    foreach (seed_open[i]) begin
+      if (seed_open[i].func != func || seed_open[i].gen != gen) continue;
+      if (refusal && seed_open[i].refuse) return i;
+      if (found < 0) found = i;
     end
+    return found;
+  endfunction
 
-    a_seed_one_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        accept_f && open_q != 0 |-> ##[1:16] answer_f)
-    else $error("function %0d holds a second seed request", f);
+  always_ff @(posedge clk or negedge rst_n) begin
+    int i;
+    int count[64];
+    int age_max;
+    int refuse_age;
+    int open_max;
+    logic [5:0] age_func;
+    logic [5:0] refuse_func;
+    logic [5:0] open_func;
+    if (!rst_n) begin
+      seed_open.delete();
+      foreach (seed_holder[f]) seed_holder[f] <= -1;
+      seed_next_id         <= 0;
+      seed_offer_seen      <= 1'b0;
+      seed_open_max_q      <= 0;
+      seed_open_max_func_q <= '0;
+      seed_age_max_q       <= 0;
+      seed_age_func_q      <= '0;
+      seed_refuse_age_q    <= 0;
+      seed_refuse_func_q   <= '0;
+    end else begin
+      if (!seed_stall) foreach (seed_open[j]) seed_open[j].age++;
 
-    a_seed_open_max :
-    assert property (@(posedge clk) disable iff (!rst_n) open_q <= 2)
-    else $error("function %0d has %0d seed requests open", f, open_q);
+      // First beat of an answer on the port
+      if (seed_rsp_valid && seed_beat_q == 2'd0 && !seed_offer_seen) begin
+        i = seed_answered_index(seed_rsp_instance, seed_rsp_gen, seed_rsp_status != 2'd0);
+        if (i >= 0) seed_open[i].offered = 1'b1;
+      end
+      seed_offer_seen <= seed_rsp_valid && !seed_beat && seed_beat_q == 2'd0;
 
-    a_seed_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) age_q <= SEED_BOUND)
-    else $error("seed request of function %0d open for %0d cycles", f, age_q);
+      // Judged in the cycle after the take
+      foreach (seed_open[j]) begin
+        if (seed_open[j].judged) continue;
+        seed_open[j].judged = 1'b1;
+        if (seed_open[j].func > 6'd32) continue;
+        i = -1;
+        foreach (seed_open[h]) if (seed_open[h].id == seed_holder[seed_open[j].func]) i = h;
+        if (i >= 0 && !seed_open[i].offered) seed_open[j].refuse = 1'b1;
+        else seed_holder[seed_open[j].func] <= seed_open[j].id;
+      end
+
+      // Ages, with the request answered in this cycle still counted
+      age_max = 0;
+      refuse_age = 0;
+      age_func = '0;
+      refuse_func = '0;
+      foreach (seed_open[j]) begin
+        if (seed_open[j].age > age_max) begin
+          age_max  = seed_open[j].age;
+          age_func = seed_open[j].func;
+        end
+        if (seed_open[j].refuse && seed_open[j].age > refuse_age) begin
+          refuse_age  = seed_open[j].age;
+          refuse_func = seed_open[j].func;
+        end
+      end
+
+      if (seed_answered) begin
+        i = seed_answered_index(seed_rsp_instance, seed_rsp_gen, seed_rsp_status != 2'd0);
+        if (i >= 0) seed_open.delete(i);
+      end
+      if (seed_accept) begin
+        seed_open.push_back('{seed_next_id, seed_req_instance, seed_req_gen, 1'b0, 1'b0, 1'b0, 0});
+        seed_next_id <= seed_next_id + 1;
+      end
+
+      // Requests open per function once this cycle's answer and take are in
+      open_max = 0;
+      open_func = '0;
+      foreach (count[f]) count[f] = 0;
+      foreach (seed_open[j]) begin
+        count[seed_open[j].func]++;
+        if (count[seed_open[j].func] > open_max) begin
+          open_max  = count[seed_open[j].func];
+          open_func = seed_open[j].func;
+        end
+      end
+      seed_open_max_q      <= open_max;
+      seed_open_max_func_q <= open_func;
+      seed_age_max_q       <= age_max;
+      seed_age_func_q      <= age_func;
+      seed_refuse_age_q    <= refuse_age;
+      seed_refuse_func_q   <= refuse_func;
+    end
   end
+
+  a_seed_one_held :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_refuse_age_q <= REFUSE_BOUND)
+  else $error("function %0d holds a second seed request", $sampled(seed_refuse_func_q));
+
+  a_seed_open_max :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_open_max_q <= 2)
+  else
+    $error(
+        "function %0d has %0d seed requests open",
+        $sampled(seed_open_max_func_q),
+        $sampled(seed_open_max_q)
+    );
+
+  a_seed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_age_max_q <= SEED_BOUND)
+  else
+    $error(
+        "seed request of function %0d open for %0d cycles",
+        $sampled(seed_age_func_q),
+        $sampled(seed_age_max_q)
+    );
 
   // LEVELS
   for (genvar f = 0; f < 33; f++) begin : g_func
@@ -325,6 +441,7 @@ bind cm_pool cm_pool_chk u_cm_pool_chk (
     .seed_req_valid     (seed_req_valid),
     .seed_req_ready     (seed_req_ready),
     .seed_req_instance  (seed_req_instance),
+    .seed_req_gen       (seed_req_gen),
     .seed_rsp_valid     (seed_rsp_valid),
     .seed_rsp_ready     (seed_rsp_ready),
     .seed_rsp_instance  (seed_rsp_instance),

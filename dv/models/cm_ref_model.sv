@@ -119,7 +119,7 @@ class cm_ref_model;
 
   // SEEDS
   seed_health_e seed_health = SEED_HEALTH_ANY;
-  bit seed_held[CM_NFUNC];
+  cm_seed_req seed_holder[CM_NFUNC];  // request held, or perhaps held, and not yet answered
   bit seed_ded[CM_NFUNC];  // the test puts double errors where a seed may take them
   int seeds_ok[CM_NFUNC];  // FN_SEEDS
   int seed_takes[CM_NFUNC];  // 16 words each in FN_WORDS
@@ -143,7 +143,7 @@ class cm_ref_model;
       ring_fed[f]     = 0;
       ded_expected[f] = 0;
       zero_last_go[f] = 0;
-      seed_held[f]    = 0;
+      seed_holder[f]  = null;
       seed_ded[f]     = 0;
       seeds_ok[f]     = 0;
       seed_takes[f]   = 0;
@@ -517,34 +517,47 @@ class cm_ref_model;
   endfunction
 
   // SEED REQUESTS
-  // A request is judged as the specification's rules give it, in their order.
+  // A request is judged as the specification's rules give it, in their order,
+  // in the cycle after it was taken and before the answer beats of that cycle.
   // Next to an FLR edge either side's answer is right.
   function void seed_accept(cm_seed_req r);
     int f = r.func;
     bit gone = f >= CM_NFUNC || !exists(f) || in_flr[f];
+    cm_seed_req holder;
     r.flr_mark = f < CM_NFUNC ? flr_starts[f] : 0;
     if (gone) begin
       r.reset_allowed = 1;
       if (f >= CM_NFUNC || !exists(f) || !flr_either[f]) return;
     end
-    if (seed_held[f]) begin
+
+    // A refusal waiting for the port keeps the port from taking a request,
+    // so an open request whose answer has not begun is held. Once the held
+    // request's answer is on the port, the function may or may not still
+    // hold it.
+    holder = seed_holder[f];
+    if (holder != null && !holder.done) begin
+      if (holder.offered < 0) begin
+        holder.held = 1;
+        r.empty_allowed = 1;
+        return;
+      end
+      r.maybe_held = 1;
       r.empty_allowed = 1;
-      return;
     end
     if (seed_health != SEED_HEALTH_UP) begin
       r.unhealthy_allowed = 1;
       if (seed_health == SEED_HEALTH_DOWN) return;
     end
-    r.held = 1;
+    r.held = !r.maybe_held;
     r.ok_allowed = 1;
     r.empty_allowed = 1;
-    seed_held[f] = 1;
+    seed_holder[f] = r;
   endfunction
 
   // Returns what is wrong with the answer, or nothing
   function string seed_answer(cm_seed_req r, longint latency);
     int f = r.func;
-    if (r.held) seed_held[f] = 0;
+    if (f < CM_NFUNC && seed_holder[f] == r) seed_holder[f] = null;
     case (r.status)
       CM_SEED_OK: if (!r.ok_allowed) return "answered OK";
       CM_SEED_EMPTY: begin

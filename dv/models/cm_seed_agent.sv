@@ -6,8 +6,10 @@ class cm_seed_req;
   longint           accepted = -1;  // cycle the port took it
   bit               dropped;  // lost to rst_n before or after it was taken
 
-  // Set by the reference model when the request is taken
+  // Set by the reference model in the cycle after the take
+  bit               judged;
   bit               held;  // the design must hold it, not refuse it at once
+  bit               maybe_held;  // judged while the held request's answer was on the port
   bit               ok_allowed;
   bit               empty_allowed;
   bit               unhealthy_allowed;
@@ -15,6 +17,7 @@ class cm_seed_req;
   int               flr_mark;
 
   // Answer
+  longint           offered = -1;  // cycle its first beat was first offered
   bit               done;
   bit        [ 1:0] status;
   longint           answered;  // cycle of the last beat
@@ -41,6 +44,7 @@ class cm_seed_agent;
   bit gen[64];
   cm_seed_req pending[$];
   cm_seed_req open[$];
+  cm_seed_req unjudged[$];  // taken in the last cycle
   cm_seed_req answered[$];
   cm_seed_req current;  // answer whose beats are arriving
   int beat_count;
@@ -112,7 +116,7 @@ class cm_seed_agent;
       end
       r.accepted = vif.cycle;
       r.epoch = ctrl.epoch;
-      ref_model.seed_accept(r);
+      unjudged.push_back(r);
       open.push_back(r);
     end
   endtask
@@ -129,7 +133,7 @@ class cm_seed_agent;
       r.accepted = vif.cycle;
       r.epoch = ctrl.epoch;
       requests++;
-      ref_model.seed_accept(r);
+      unjudged.push_back(r);
       open.push_back(r);
     end
   endtask
@@ -145,22 +149,50 @@ class cm_seed_agent;
         foreach (open[i]) open[i].dropped = 1;
         open.delete();
         pending.delete();
+        unjudged.delete();
         current = null;
         continue;
       end
+
+      // Judged in the cycle after the take, seeing the answers offered by
+      // now and those taken before
+      if (vif.seed_rsp_valid && current == null) note_offer();
+      foreach (unjudged[i]) begin
+        if (unjudged[i].accepted >= vif.cycle) continue;
+        ref_model.seed_accept(unjudged[i]);
+        unjudged[i].judged = 1;
+      end
+      unjudged = unjudged.find(r) with (!r.judged);
       if (vif.seed_rsp_valid && ready_seen) take_beat();
     end
   endtask
+
+  // The open request an answer on the port is for, among those already
+  // judged. With one generation bit the held request and a refused one can
+  // carry the same bit, so a refusal goes to the oldest request that was
+  // refused.
+  function int answered_index();
+    int found = -1;
+    bit refusal = vif.seed_rsp_status != CM_SEED_OK;
+    foreach (open[i]) begin
+      if (open[i].func != vif.seed_rsp_instance || open[i].gen != vif.seed_rsp_gen) continue;
+      if (!open[i].judged) continue;
+      if (refusal && !open[i].held && !open[i].maybe_held) return i;
+      if (found < 0) found = i;
+    end
+    return found;
+  endfunction
+
+  function void note_offer();
+    int i = answered_index();
+    if (i >= 0 && open[i].offered < 0) open[i].offered = vif.cycle;
+  endfunction
 
   function void take_beat();
     bit [127:0] data = vif.seed_rsp_data;
     bit [1:0] status = vif.seed_rsp_status;
     if (current == null) begin
-      int found = -1;
-      foreach (open[i]) begin
-        if (found < 0 && open[i].func == vif.seed_rsp_instance && open[i].gen == vif.seed_rsp_gen)
-          found = i;
-      end
+      int found = answered_index();
       if (found < 0) begin
         fail($sformatf("answer for function %0d gen %0d with no such request open",
                        vif.seed_rsp_instance, vif.seed_rsp_gen));
@@ -199,6 +231,10 @@ class cm_seed_agent;
     r.done = 1;
     r.answered = vif.cycle;
     latency = r.answered - r.accepted;
+
+    // A request judged as the held one's answer left was held unless it was
+    // refused at once
+    if (r.maybe_held) r.held = r.status == CM_SEED_OK || latency > immediate_bound;
     status_count[r.status]++;
     if (latency > latency_max[r.status]) latency_max[r.status] = latency;
     if (r.held && latency > held_latency_max) held_latency_max = latency;

@@ -553,3 +553,77 @@
           "output %0.4f bits per cycle with seeds, below 0.95", bits_per_cycle));
     check(seeded >= 10, $sformatf("only %0d seeds delivered", seeded));
   endtask
+
+  // Requests of one function that overlap around a held request's deadline,
+  // with the answer port always ready. The second request is taken two
+  // cycles before the first one's EMPTY is offered, so it is refused while
+  // that answer leaves, and the third is taken as the refusal leaves and is
+  // held to its own deadline. Then requests come back to back from a held
+  // request's take on.
+  task automatic test_seed_overlap();
+    cm_seed_req first;
+    cm_seed_req second;
+    cm_seed_req third;
+    cm_seed_req burst[$];
+    int f = 5;
+    int held = 0;
+    longint start;
+    set_sideband(1, CM_NVF, 16'h3C00, 16'h0001, 16'h0001);
+    all_sources(0);
+    noise.source[0].valid_pct = 100;
+    start_env();
+    start_seeds();
+    apply_reset(20);
+    wait_source_healthy(0, 12000);
+
+    // No further sample, so the pools stay dry and the source stays healthy
+    noise.source[0].valid_pct = 0;
+    ref_model.seed_health = SEED_HEALTH_UP;
+
+    first = seeds.request(f);
+    while (first.accepted < 0) @(posedge clk);
+    do @(negedge clk); while (vif.cycle < first.accepted + CM_SEED_DEADLINE - 1);
+    second = seeds.request(f);
+    third  = seeds.request(f);
+    seeds.wait_answer(first, 2200);
+    seeds.wait_answer(second, 100);
+    seeds.wait_answer(third, 2200);
+    check_status(first, CM_SEED_EMPTY);
+    check_status(second, CM_SEED_EMPTY);
+    check_status(third, CM_SEED_EMPTY);
+    check(second.accepted <= first.answered && second.answered > first.answered, $sformatf(
+          "second request taken at %0d and answered at %0d, first answered at %0d",
+          second.accepted - first.accepted, second.answered - first.accepted,
+          first.answered - first.accepted));
+    check(third.accepted <= second.answered, $sformatf(
+          "third request taken %0d cycles after the second one's answer",
+          third.accepted - second.answered));
+    check(third.answered - third.accepted >= CM_SEED_DEADLINE, $sformatf(
+          "third request answered after %0d cycles, not held", third.answered - third.accepted));
+    $display(
+        "seed_overlap: first EMPTY after %0d cycles, second taken at %0d and EMPTY after %0d, third taken at %0d and EMPTY after %0d",
+        first.answered - first.accepted, second.accepted - first.accepted,
+        second.answered - second.accepted, third.accepted - first.accepted,
+        third.answered - third.accepted);
+
+    // Back to back from a held request's take on, past its deadline
+    first = seeds.request(f);
+    while (first.accepted < 0) @(posedge clk);
+    start = first.accepted;
+    while (vif.cycle < start + 2600) begin
+      @(negedge clk);
+      if (seeds.pending.size() == 0) burst.push_back(seeds.request(f));
+    end
+    seeds.wait_answer(first, 2200);
+    foreach (burst[i]) seeds.wait_answer(burst[i], 2200);
+    check_status(first, CM_SEED_EMPTY);
+    foreach (burst[i]) begin
+      check_status(burst[i], CM_SEED_EMPTY);
+      if (burst[i].answered - burst[i].accepted >= CM_SEED_DEADLINE) held++;
+    end
+    check(held == 1, $sformatf("%0d of the back-to-back requests held to their deadline", held));
+    $display("seed_overlap: %0d requests back to back, %0d held to its deadline", burst.size(),
+             held);
+    seed_idle(3000);
+    quiescent_checks(0, 8);
+  endtask

@@ -488,6 +488,7 @@ module tb_top;
       "seed_second": test_seed_second();
       "seed_ded": test_seed_ded();
       "seed_throughput": test_seed_throughput();
+      "seed_overlap": test_seed_overlap();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

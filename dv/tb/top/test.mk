@@ -169,3 +169,10 @@ top_seed_throughput.top := tb_top
 top_seed_throughput.seed := 49
 top_seed_throughput.args := +TEST=seed_throughput +MAX_CYCLES=230000
 top_seed_throughput.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_seed_overlap
+top_seed_overlap.files := $(TB_TOP_FILES)
+top_seed_overlap.top := tb_top
+top_seed_overlap.seed := 50
+top_seed_overlap.args := +TEST=seed_overlap +MAX_CYCLES=40000
+top_seed_overlap.post := $(TB_TOP_CHECK) --expect-none
