@@ -816,13 +816,18 @@ followed by the valid data words and then zero fill.
 - A read of 2 DW or more marks the function active (see "Pool manager"),
   busy or not.
 - Arrival is the cycle the read's header beat is accepted on RX. The first
-  beat of its completion leaves on TX at most 2,000 cycles later, under any
-  request load, while the controller grants at least 8 completion header
-  credits and 32 completion data credits and returns each within 64 cycles
-  (a Root Port advertises
-  infinite completion credits, which meets this). Completion credits held
-  back longer than that delay every completion, and the bound then no
-  longer holds.
+  beat of its completion leaves on TX at most 2,000 cycles later, not
+  counting cycles in which ``tx_ready`` is low, under any request load, as
+  long as the completion credits keep a margin in every cycle from arrival
+  on. The margin is kept in a cycle when ``(cred_cplh_limit - H) mod 256``
+  is at least 8 or ``cred_cplh_inf`` is set, and
+  ``(cred_cpld_limit - D) mod 4096`` is at least 32 or ``cred_cpld_inf`` is
+  set. H and D are the completion header and data credits the block had
+  consumed 64 cycles earlier, zero in the first 64 cycles after reset. A
+  controller that grants at least 8 completion header credits and 32
+  completion data credits and returns each within 64 cycles keeps the
+  margin, and so does a Root Port, which advertises infinite completion
+  credits.
 
 A completion of 2 DW or more with no valid bytes always has the busy,
 expired or reset flag set, or lost words to double errors.

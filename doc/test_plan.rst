@@ -91,9 +91,22 @@ Top level
    * - top_read_bound, top_read_bound_edge
      - 32 held reads expiring together with all sources failed, at the
        specification's credit condition
+   * - top_read_bound_edge_stall
+     - as top_read_bound_edge with ``tx_ready`` otherwise high, a 300-cycle
+       TX stall over the first deadlines and short stalls while the expired
+       completions drain; prints the longest wait with ``tx_ready`` high
+   * - top_read_bound_stall
+     - every function keeps four window reads in flight while ``tx_ready``
+       is low for 1,000 cycles in every 3,000, credits at the condition
+   * - top_read_bound_cred1
+     - 17 functions keep four window reads each in flight on 1 completion
+       header and 4 data credits returned within 60 cycles; the bound's
+       checker excuses the reads, and each still gets one right completion
    * - top_credit_starved
-     - everything but the read bound with completion credits outside the
-       condition; prints the worst latency
+     - the random mix with completion credits outside the condition for
+       the first half, whose reads the bound's checker excuses and counts,
+       and a grant of 16 header and 64 data credits for the second half,
+       whose reads it times; prints the worst latency
    * - top_fairness
      - 32 VFs at weights 1 to 8 hold window reads from reset with the PF
        idle, for 200,000 cycles: every VF within one block of its weighted
@@ -1433,12 +1446,12 @@ property.
 
 These properties of the requirements stay with simulation:
 
-- the read bound (2,000 cycles from arrival to the first beat on TX). The
-  held-read SVA asserts that the first beat of every completion is taken
-  by the TX arbiter within 2,000 cycles of its read's arrival, and
-  ``top_read_bound`` and ``top_read_bound_edge`` measure the bound at the
-  top level. The formal proof covers the tracker's identity properties
-  only.
+- the read bound (2,000 cycles from arrival to the first beat on TX, not
+  counting cycles with ``tx_ready`` low). The top-level checker times every
+  window read from its header beat on RX to its completion's first beat on
+  TX and excuses, and counts, the reads that meet a cycle without the
+  completion credit margin. The ``top_read_bound`` tests measure the bound.
+  The formal proof covers the tracker's identity properties only.
 - the SHA-256 match of every delivered block and the exactly-once delivery
   of conditioned blocks (the entropy post-check)
 - translation, invalidation and the order of ring data, write-back and

@@ -44,7 +44,11 @@ module cm_top_chk (
     input logic         msix_txa_valid,
     input logic         txa_msix_ready,
     input logic         msix_txa_sop,
-    input logic [127:0] msix_txa_data
+    input logic [127:0] msix_txa_data,
+    input logic         rxd_hrt_valid,
+    input logic         hrt_rxd_ready,
+    input logic [ 15:0] rxd_hrt_rid,
+    input logic [  9:0] rxd_hrt_tag
 );
 
   `include "cm_tlp.vh"
@@ -242,6 +246,145 @@ module cm_top_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       msix_first |-> master_q[msix_func] && !flr_busy_q[msix_func])
   else $error("cm_top: message of function %0d after a stop", $sampled(msix_func));
+
+  // READ BOUND
+  // A window read is timed from its header beat on RX to the first beat of
+  // its completion on TX, counting only cycles with tx_ready high. The bound
+  // holds while both completion limits keep a margin of 8 headers and 32
+  // data credits over what the block had consumed 64 cycles earlier. A read
+  // that sees a cycle without that margin is excused and only counted.
+  localparam int READ_BOUND = 2000;
+  localparam int CREDIT_LAG = 64;
+  localparam logic [7:0] MARGIN_H = 8'd8;
+  localparam logic [11:0] MARGIN_D = 12'd32;
+
+  typedef logic [25:0] read_id_t;  // {requester ID, tag}
+
+  typedef struct {
+    read_id_t id;
+    longint   arrival;
+    longint   ready_seen;  // cycles with tx_ready high up to arrival
+  } read_t;
+
+  wire rx_beat = rx_valid && rx_ready;
+  wire [2:0] rx_fmt = rx_data[31:29];
+  wire rx_is_mrd = rx_fmt[2:1] == 2'b00 && rx_data[28:24] == 5'b00000;
+  wire handed = rxd_hrt_valid && hrt_rxd_ready;
+  wire tx_cpl_first = tx_valid && tx_ready && tx_sop && !tx_in_tlp && tx_is_cpl;
+  wire read_id_t rx_id = {rx_data[63:48], rx_data[23], rx_data[19], rx_data[47:40]};
+  wire read_id_t tx_id = {tx_data[95:80], tx_data[23], tx_data[19], tx_data[79:72]};
+  wire read_id_t hrt_id = {rxd_hrt_rid, rxd_hrt_tag};
+
+  logic rx_prefixed;  // the header beat follows a prefix beat
+  longint cycle_q;
+  longint ready_q;
+  longint short_q;  // last cycle without the credit margin
+  logic [7:0] cplh_used_hist[CREDIT_LAG];
+  logic [11:0] cpld_used_hist[CREDIT_LAG];
+  int hist_q;
+  read_t mem_reads[read_id_t];  // memory reads seen on RX and not yet answered
+  read_t held_reads[$];  // window reads handed to the tracker
+  longint wait_worst_q;
+  logic unknown_q;
+
+  // Figures printed at the end
+  int reads_timed = 0;
+  int reads_excused = 0;
+  longint read_wait_max = 0;
+
+  wire rx_head = rx_beat && (rx_sop ? rx_fmt != CM_FMT_PREFIX : rx_prefixed);
+  wire [7:0] cplh_margin = cred_cplh_limit - cplh_used_hist[hist_q];
+  wire [11:0] cpld_margin = cred_cpld_limit - cpld_used_hist[hist_q];
+  wire         margin_ok = (cred_cplh_inf || cplh_margin >= MARGIN_H) &&
+                           (cred_cpld_inf || cpld_margin >= MARGIN_D);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    longint ready_seen;
+    longint short_now;
+    longint worst;
+    longint waited;
+    int     k;
+    if (!rst_n) begin
+      rx_prefixed  <= 1'b0;
+      cycle_q      <= 0;
+      ready_q      <= 0;
+      short_q      <= -1;
+      hist_q       <= 0;
+      wait_worst_q <= 0;
+      unknown_q    <= 1'b0;
+      for (int i = 0; i < CREDIT_LAG; i++) begin
+        cplh_used_hist[i] <= '0;
+        cpld_used_hist[i] <= '0;
+      end
+      mem_reads.delete();
+      held_reads.delete();
+    end else begin
+      ready_seen = ready_q + longint'(tx_ready);
+      short_now  = margin_ok ? short_q : cycle_q;
+      worst      = 0;
+      cycle_q <= cycle_q + 1;
+      ready_q <= ready_seen;
+      short_q <= short_now;
+      cplh_used_hist[hist_q] <= used_cplh;
+      cpld_used_hist[hist_q] <= used_cpld;
+      hist_q <= (hist_q + 1) % CREDIT_LAG;
+
+      // First beat of a completion ends its read
+      if (tx_cpl_first) begin
+        k = -1;
+        foreach (held_reads[i]) if (k < 0 && held_reads[i].id == tx_id) k = i;
+        if (k >= 0) begin
+          waited = ready_seen - held_reads[k].ready_seen;
+          if (short_now >= held_reads[k].arrival) reads_excused <= reads_excused + 1;
+          else begin
+            reads_timed <= reads_timed + 1;
+            if (waited > read_wait_max) read_wait_max <= waited;
+            worst = waited;
+          end
+          held_reads.delete(k);
+        end
+        if (mem_reads.exists(tx_id)) mem_reads.delete(tx_id);
+      end
+
+      // Header beats on RX, and the window reads among them
+      if (rx_beat) rx_prefixed <= rx_sop && rx_fmt == CM_FMT_PREFIX;
+      if (rx_head && rx_is_mrd) mem_reads[rx_id] = '{rx_id, cycle_q, ready_seen};
+      unknown_q <= handed && !mem_reads.exists(hrt_id);
+      if (handed && mem_reads.exists(hrt_id)) begin
+        held_reads.push_back(mem_reads[hrt_id]);
+        mem_reads.delete(hrt_id);
+      end
+
+      foreach (held_reads[i]) begin
+        if (short_now < held_reads[i].arrival && ready_seen - held_reads[i].ready_seen > worst)
+          worst = ready_seen - held_reads[i].ready_seen;
+      end
+      wait_worst_q <= worst;
+    end
+  end
+
+  a_hrt_read_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) !unknown_q)
+  else $error("cm_top: window read handed to the tracker without its header on RX");
+
+  a_hrt_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_worst_q <= READ_BOUND)
+  else
+    $error(
+        "cm_top: a window read has waited %0d cycles with tx_ready high for its completion",
+        $sampled(
+            wait_worst_q
+        )
+    );
+
+  final
+    $display(
+        "cm_top_chk: %0d window reads timed, longest %0d cycles with tx_ready high (bound %0d), %0d excused by the credit margin",
+        reads_timed,
+        read_wait_max,
+        READ_BOUND,
+        reads_excused
+    );
 
 endmodule
 

@@ -47,6 +47,8 @@ class cm_ctrl_model;
   int exact_margin = 100;  // decode time allowed before a held read counts as waiting
   bit drive_in_reset;  // present RX beats while rst_n is asserted
   int reset_hold_limit = 64;  // cycles from rst_n rising to rx_ready rising
+  longint stall_start[$];  // tx_ready held low from each start for its length
+  int stall_length[$];
 
   // Condition under which the read bound holds
   int bound_cplh = 8;
@@ -97,6 +99,12 @@ class cm_ctrl_model;
   longint rx_stall_max;
   longint reset_hold_max;
   longint credit_stall_cycles;
+  longint window_wait_max;  // to the accepted first beat, cycles with tx_ready low left out
+
+  // Cycles with tx_ready low up to each cycle, kept for as long as a read can wait
+  localparam int LOW_RING = 1 << 16;
+  longint tx_low_total;
+  longint tx_low_upto[LOW_RING];
 
   function new(virtual cm_top_if vif, cm_ref_model ref_model, string entropy_log);
     this.vif = vif;
@@ -346,6 +354,11 @@ class cm_ctrl_model;
     return ((limit[kind] - (consumed[kind] + amount)) % m + m) % m <= m / 2;
   endfunction
 
+  // Credits beyond those returned, as a controller with more buffer space gives
+  function void grant(int kind, int amount);
+    limit[kind] = (limit[kind] + amount) % modulus(kind);
+  endfunction
+
   function void consume(int kind, int amount);
     cm_credit_return c;
     if (amount == 0) return;
@@ -382,20 +395,40 @@ class cm_ctrl_model;
   endtask
 
   // TX
+  function void stall_tx(longint start, int length);
+    stall_start.push_back(start);
+    stall_length.push_back(length);
+  endfunction
+
+  function bit stalled(longint cycle);
+    foreach (stall_start[i])
+    if (cycle >= stall_start[i] && cycle < stall_start[i] + stall_length[i]) return 1;
+    return 0;
+  endfunction
+
+  // Cycles after arrival up to the first beat, leaving out those with tx_ready low
+  function longint tx_wait(longint arrival, longint sop_cycle);
+    return sop_cycle - arrival - (tx_low_upto[sop_cycle%LOW_RING] - tx_low_upto[arrival%LOW_RING]);
+  endfunction
+
   task tx_loop();
     cm_tx_tlp t;
     int       dw_left;
     bit       presented;
     longint   first_cycle;
+    bit       ready;
     forever begin
       @(posedge vif.clk);
+      if (!vif.tx_ready) tx_low_total++;
+      tx_low_upto[vif.cycle%LOW_RING] = tx_low_total;
       if (!vif.rst_n) begin
         t = null;
         presented = 0;
         vif.tx_ready <= 0;
         continue;
       end
-      vif.tx_ready <= $urandom_range(99) < tx_ready_pct;
+      ready = $urandom_range(99) < tx_ready_pct;
+      vif.tx_ready <= ready && !stalled(vif.cycle + 1);
       host_mem.watch_sideband();
       if (t == null && vif.tx_valid && vif.tx_sop && !presented) begin
         cm_tx_tlp probe = new();
@@ -571,6 +604,7 @@ class cm_ctrl_model;
     bit busy = h[CM_EH_BUSY];
     bit expired = h[CM_EH_EXPIRED];
     longint latency = t.first_cycle - r.arrival;
+    longint wait_time = tx_wait(r.arrival, t.sop_cycle);
     string what = r.describe();
     string hex = "";
 
@@ -579,8 +613,14 @@ class cm_ctrl_model;
     if (latency > window_latency_max) window_latency_max = latency;
     if (t.sop_cycle - r.arrival > window_latency_accept_max)
       window_latency_accept_max = t.sop_cycle - r.arrival;
-    if (read_bound_holds() && latency > latency_bound)
-      fail($sformatf("%s: first completion beat %0d cycles after arrival", what, latency));
+    if (wait_time > window_wait_max) window_wait_max = wait_time;
+    if (read_bound_holds() && wait_time > latency_bound)
+      fail($sformatf(
+           "%s: first completion beat taken %0d cycles after arrival, %0d with tx_ready high",
+           what,
+           t.sop_cycle - r.arrival,
+           wait_time
+           ));
     if (bytes % 4 != 0 || bytes > 4 * (r.len - 1))
       fail($sformatf("%s: %0d valid bytes in a %0d-DW completion", what, bytes, r.len));
     if (h[31:20] != 0) fail($sformatf("%s: reserved header bits set, %h", what, h));
@@ -781,9 +821,9 @@ class cm_ctrl_model;
         window_bytes, busy_seen, expired_seen, np_in_allowance);
     $display("controller: %s", credit_text());
     $display(
-        "controller: window latency max %0d cycles to first beat presented (bound %0d %s), %0d to accepted, other completions %0d",
-        window_latency_max, latency_bound, read_bound_holds() ? "asserted" : "not asserted",
-        window_latency_accept_max, other_latency_max);
+        "controller: window latency max %0d cycles to first beat presented, %0d to accepted, %0d to accepted with tx_ready high (bound %0d %s), other completions %0d",
+        window_latency_max, window_latency_accept_max, window_wait_max, latency_bound,
+        read_bound_holds() ? "asserted" : "not asserted", other_latency_max);
     $display(
         "controller: %0d reset completions, %0d reads checked for words, %0d reads that had to be busy",
         reset_seen, zero_word_checked, busy_exact_checked);

@@ -199,7 +199,10 @@ module tb_top;
     check(ctrl.window_bytes >= 32 * blocks, "too few entropy bytes");
   endtask
 
-  // Starved credits break the condition of the read bound on purpose
+  // Starved credits break the condition of the read bound on purpose for the
+  // first half of the run, and the bound's checker excuses the reads that
+  // meet them. A grant of 16 header and 64 data credits, with returns within
+  // 64 cycles, then restores the condition for the second half.
   task automatic test_random_all(bit starved = 0);
     longint run_cycles = 40000;
     bit [15:0] pf = $urandom();
@@ -233,6 +236,17 @@ module tb_top;
     repeat (40) @(posedge clk);
     every_bad_row(0);
     every_bad_row(CM_NVF);
+    if (starved) begin
+      fork
+        begin
+          repeat (run_cycles / 2) @(posedge clk);
+          ctrl.grant(CRED_CPLH, 16);
+          ctrl.grant(CRED_CPLD, 64);
+          ctrl.return_max = ctrl.bound_return;
+          $display("credit_starved: 16 CplH and 64 CplD credits granted at cycle %0d", vif.cycle);
+        end
+      join_none
+    end
     fork
       begin
         longint stop_cycle = vif.cycle + run_cycles;
@@ -383,8 +397,9 @@ module tb_top;
     end
   endtask
 
-  // 32 held reads expire together at the edge of the credit condition
-  task automatic test_read_bound_edge();
+  // 32 held reads expire together at the edge of the credit condition, with
+  // TX stalls around their deadlines when asked for
+  task automatic test_read_bound_edge(bit stalls = 0);
     cm_req held[$];
     cm_req extra;
     longint first_arrival;
@@ -395,6 +410,7 @@ module tb_top;
     noise.source[3].valid_pct = 0;
     ref_model.pools_empty = 1;
     ctrl.tx_ready_pct = $urandom_range(90, 60);
+    if (stalls) ctrl.tx_ready_pct = 100;
     ctrl.credit_inf[CRED_CPLH] = 0;
     ctrl.credit_inf[CRED_CPLD] = 0;
     ctrl.credit_init[CRED_CPLH] = ctrl.bound_cplh;
@@ -419,6 +435,15 @@ module tb_top;
     first_arrival = held[0].arrival;
     guest[17].window_read(16, extra);
 
+    // A long stall over the first deadlines, then short ones while the
+    // expired completions drain
+    if (stalls) begin
+      ctrl.stall_tx(first_arrival + CM_HRT_DEADLINE - 40, 300);
+      for (int k = 0; k < 24; k++) begin
+        ctrl.stall_tx(first_arrival + CM_HRT_DEADLINE + 300 + 37 * k, $urandom_range(30, 5));
+      end
+    end
+
     // Load from every other function until the held reads are done
     traffic_on = 1;
     for (int f = 0; f < CM_NFUNC; f++) begin
@@ -440,7 +465,84 @@ module tb_top;
     $display(
         "read_bound_edge: 32 held reads arrived over %0d cycles, %0d register and bad completions",
         held[31].arrival - first_arrival, ctrl.cpls_checked - ctrl.window_cpls);
+    $display("read_bound_edge: longest wait %0d cycles with tx_ready high (bound %0d), %0d stalls",
+             ctrl.window_wait_max, ctrl.latency_bound, ctrl.stall_start.size());
     quiescent_checks(0, CM_NVF);
+  endtask
+
+  // Window reads of one function, up to its in-flight limit, until the stop cycle
+  task automatic hold_reads(int f, longint stop_cycle, int min_len, int max_len);
+    cm_req r;
+    while (vif.cycle < stop_cycle) begin
+      guest[f].window_read($urandom_range(max_len, min_len), r);
+      repeat ($urandom_range(8)) @(posedge clk);
+    end
+  endtask
+
+  task automatic hold_reads_all(int first, int last, longint stop_cycle);
+    fork
+      begin
+        for (int f = first; f <= last; f++) begin
+          fork
+            automatic int g = f;
+            hold_reads(g, stop_cycle, 2, 16);
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  // Every function keeps four window reads in flight while TX stops for
+  // 1,000 cycles in every 3,000, with completion credits at the bound's
+  // condition
+  task automatic test_read_bound_stall();
+    longint start;
+    longint run_cycles = 15000;
+    void'($value$plusargs("RUN_CYCLES=%d", run_cycles));
+    set_sideband(1, CM_NVF, 16'h2800, 16'h0010, 16'h0001);
+    ctrl.credit_inf[CRED_CPLH] = 0;
+    ctrl.credit_inf[CRED_CPLD] = 0;
+    ctrl.credit_init[CRED_CPLH] = ctrl.bound_cplh;
+    ctrl.credit_init[CRED_CPLD] = ctrl.bound_cpld;
+    ctrl.return_min = 10;
+    ctrl.return_max = 60;
+    start_env();
+    apply_reset(20);
+    repeat (40) @(posedge clk);
+
+    start = vif.cycle;
+    for (longint s = start + 500; s < start + run_cycles; s += 3000) ctrl.stall_tx(s, 1000);
+    for (int f = 0; f < CM_NFUNC; f++) guest[f].max_inflight = 4;
+    hold_reads_all(0, CM_NVF, start + run_cycles);
+    $display("read_bound_stall: %0d stalls of 1,000 cycles, %0d window completions, %0d expired",
+             ctrl.stall_start.size(), ctrl.window_cpls, ctrl.expired_seen);
+    check(ctrl.expired_seen > 0, "no read waited to its deadline");
+    quiescent_checks(0, CM_NVF);
+  endtask
+
+  // Half the functions keep four window reads each in flight on one completion
+  // header credit and four data credits, each back within 60 cycles
+  task automatic test_read_bound_cred1();
+    longint run_cycles = 12000;
+    void'($value$plusargs("RUN_CYCLES=%d", run_cycles));
+    set_sideband(1, CM_NVF, 16'h2C00, 16'h0010, 16'h0001);
+    ctrl.credit_inf[CRED_CPLH] = 0;
+    ctrl.credit_inf[CRED_CPLD] = 0;
+    ctrl.credit_init[CRED_CPLH] = 1;
+    ctrl.credit_init[CRED_CPLD] = 4;
+    ctrl.return_min = 4;
+    ctrl.return_max = 60;
+    $display("read_bound_cred1: %s", ctrl.credit_text());
+    start_env();
+    apply_reset(20);
+    repeat (40) @(posedge clk);
+
+    for (int f = 0; f <= 16; f++) guest[f].max_inflight = 4;
+    hold_reads_all(0, 16, vif.cycle + run_cycles);
+    $display("read_bound_cred1: %0d window completions, %0d busy, %0d expired", ctrl.window_cpls,
+             ctrl.busy_seen, ctrl.expired_seen);
+    quiescent_checks(0, 16);
   endtask
 
   `include "perf_tests.svh"
@@ -470,12 +572,10 @@ module tb_top;
       "reset_mid_traffic": test_reset_mid_traffic();
       "read_bound": test_read_bound();
       "read_bound_edge": test_read_bound_edge();
-      "credit_starved": begin
-        // Completion credits are held past the specification's credit
-        // condition, under which the read bound is not promised.
-        $assertoff(0, tb_top.u_cm_top.u_hrt.u_cm_formal_hrt_sva.a_hrt_bound);
-        test_random_all(1);
-      end
+      "read_bound_edge_stall": test_read_bound_edge(1);
+      "read_bound_stall": test_read_bound_stall();
+      "read_bound_cred1": test_read_bound_cred1();
+      "credit_starved": test_random_all(1);
       "throughput": test_throughput();
       "fairness": test_fairness();
       "idle_release": test_idle_release();

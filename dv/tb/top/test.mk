@@ -106,6 +106,28 @@ top_idle_release.seed := 33
 top_idle_release.args := +TEST=idle_release +MAX_CYCLES=70000
 top_idle_release.post := $(TB_TOP_CHECK) --min-blocks 1
 
+# READ BOUND UNDER TX STALLS AND SHORT CREDITS
+TESTS += top_read_bound_stall
+top_read_bound_stall.files := $(TB_TOP_FILES)
+top_read_bound_stall.top := tb_top
+top_read_bound_stall.seed := 23
+top_read_bound_stall.args := +TEST=read_bound_stall +MAX_CYCLES=60000
+top_read_bound_stall.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_read_bound_cred1
+top_read_bound_cred1.files := $(TB_TOP_FILES)
+top_read_bound_cred1.top := tb_top
+top_read_bound_cred1.seed := 24
+top_read_bound_cred1.args := +TEST=read_bound_cred1 +MAX_CYCLES=60000
+top_read_bound_cred1.post := $(TB_TOP_CHECK) --min-blocks 1
+
+TESTS += top_read_bound_edge_stall
+top_read_bound_edge_stall.files := $(TB_TOP_FILES)
+top_read_bound_edge_stall.top := tb_top
+top_read_bound_edge_stall.seed := 25
+top_read_bound_edge_stall.args := +TEST=read_bound_edge_stall +MAX_CYCLES=60000
+top_read_bound_edge_stall.post := $(TB_TOP_CHECK) --expect-none
+
 # SEED PORT
 TESTS += top_seed_basic
 top_seed_basic.files := $(TB_TOP_FILES)
