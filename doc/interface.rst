@@ -821,13 +821,18 @@ followed by the valid data words and then zero fill.
 - A read of 2 DW or more marks the function active (see "Pool manager"),
   busy or not.
 - Arrival is the cycle the read's header beat is accepted on RX. The first
-  beat of its completion leaves on TX at most 2,000 cycles later, under any
-  request load, while the controller grants at least 8 completion header
-  credits and 32 completion data credits and returns each within 64 cycles
-  (a Root Port advertises
-  infinite completion credits, which meets this). Completion credits held
-  back longer than that delay every completion, and the bound then no
-  longer holds.
+  beat of its completion leaves on TX at most 2,000 cycles later, not
+  counting cycles in which ``tx_ready`` is low, under any request load, as
+  long as the completion credits keep a margin in every cycle from arrival
+  on. The margin is kept in a cycle when ``(cred_cplh_limit - H) mod 256``
+  is at least 8 or ``cred_cplh_inf`` is set, and
+  ``(cred_cpld_limit - D) mod 4096`` is at least 32 or ``cred_cpld_inf`` is
+  set. H and D are the completion header and data credits the block had
+  consumed 64 cycles earlier, zero in the first 64 cycles after reset. A
+  controller that grants at least 8 completion header credits and 32
+  completion data credits and returns each within 64 cycles keeps the
+  margin, and so does a Root Port, which advertises infinite completion
+  credits.
 
 A completion of 2 DW or more with no valid bytes always has the busy,
 expired or reset flag set, or lost words to double errors.
@@ -1022,7 +1027,9 @@ first rule that applies decides:
 ``seed_req_ready`` is low while a request is being judged. For a refused
 request it stays low until the cycle after the port has taken the refusal's
 beat, which may wait behind another answer or for ``seed_rsp_ready``. The
-port therefore takes at most one request every two cycles.
+port therefore takes at most one request every two cycles. A refusal is on
+the port within 16 cycles of its request being taken, not counting cycles
+in which an answer beat waits with ``seed_rsp_ready`` low.
 
 A held request waits until its pool holds 16 words. It marks the function
 active, so refill comes to it by the function's weight, and it raises the
@@ -1038,9 +1045,11 @@ ring.
 
 The deadline is 1,536 cycles after the request is taken. A request that has
 not been granted its words by then is answered EMPTY. The last beat of every
-answer is on the port within 2,000 cycles of the request being taken, the
-read bound of window reads, while ``seed_rsp_ready`` stays high. The engine
-keeps it high out of reset and self-test.
+answer is on the port within 2,000 cycles of the request being taken, not
+counting cycles in which an answer beat waits with ``seed_rsp_ready`` low.
+Each request is timed on its own, also when other requests of its function
+overlap it. The engine keeps ``seed_rsp_ready`` high out of reset and
+self-test.
 
 An EMPTY at the deadline sets the function's seed-wanted flag. The flag
 keeps the function active, with its deficit, until its pool holds 16 words,

@@ -102,9 +102,22 @@ Top level
    * - top_read_bound, top_read_bound_edge
      - 32 held reads expiring together with all sources failed, at the
        specification's credit condition
+   * - top_read_bound_edge_stall
+     - as top_read_bound_edge with ``tx_ready`` otherwise high, a 300-cycle
+       TX stall over the first deadlines and short stalls while the expired
+       completions drain; prints the longest wait with ``tx_ready`` high
+   * - top_read_bound_stall
+     - every function keeps four window reads in flight while ``tx_ready``
+       is low for 1,000 cycles in every 3,000, credits at the condition
+   * - top_read_bound_cred1
+     - 17 functions keep four window reads each in flight on 1 completion
+       header and 4 data credits returned within 60 cycles; the bound's
+       checker excuses the reads, and each still gets one right completion
    * - top_credit_starved
-     - everything but the read bound with completion credits outside the
-       condition; prints the worst latency
+     - the random mix with completion credits outside the condition for
+       the first half, whose reads the bound's checker excuses and counts,
+       and a grant of 16 header and 64 data credits for the second half,
+       whose reads it times; prints the worst latency
    * - top_fairness
      - 32 VFs at weights 1 to 8 hold window reads from reset with the PF
        idle, for 200,000 cycles: every VF within one block of its weighted
@@ -161,13 +174,15 @@ The seed tests run in the top-level bench with an engine model on the seed
 port (``dv/models/cm_seed_agent.sv``). It sends requests with the generation
 bit flipped each time, as the engine does, and takes every answer beat. The
 reference model judges each request by the rules of "Seeds" in the
-interface specification when it is taken, and the answer must be one that
-the rules allow. The agent checks that an OK answer is three beats and any
-other answer one beat without data, that every answer comes within 2,000
-cycles of its request while ``seed_rsp_ready`` stays high, and that a refusal
-comes within 16 cycles. It writes every OK seed into the delivered-block log,
-so the Python check follows seed words through the pool as it follows window
-and ring words. For a function whose pool gives only seeds and ring entries,
+interface specification in the cycle after it is taken, and the answer must
+be one that the rules allow. A request judged while the held request's
+answer is already on the port may be held or refused, and a refusal goes to
+the oldest refused request with its generation bit. The agent checks that an
+OK answer is three beats and any other answer one beat without data, that
+every answer comes within 2,000 cycles of its request while
+``seed_rsp_ready`` stays high, and that a refusal comes within 16 cycles. It
+writes every OK seed into the delivered-block log, so the Python check
+follows seed words through the pool as it follows window and ring words. For a function whose pool gives only seeds and ring entries,
 each seed must be the first 12 words of two whole digests. The 4 words a
 seed discards are marked used, and a seed word that reaches another function,
 or reaches its own twice, fails the test. FN_SEEDS and FN_WORDS (16 words per
@@ -207,6 +222,12 @@ seed) are read when nothing is in flight.
    * - top_seed_second
      - a second request of a function that holds one: EMPTY within 16
        cycles with its own generation bit, the held request answered later
+   * - top_seed_overlap
+     - with ``seed_rsp_ready`` high and the pools dry, a second request
+       taken two cycles before the first one's EMPTY, refused while that
+       answer leaves, and a third taken as the refusal leaves and held to
+       its own deadline; then requests of one function back to back for
+       2,600 cycles from a held request's take, exactly one of them held
    * - top_seed_ded
      - two flipped bits in a word of the two digests a seed takes: EMPTY
        before the deadline, no word of the two digests delivered, FN_DED 1
@@ -231,12 +252,15 @@ behind the reads, so the seeding functions of top_seed_throughput ask for
 seeds only.
 
 The pool checker (``dv/checkers/cm_pool_chk.sv``) adds assertions on the
-port and the seed takes: a second request of a function that has one open is
-answered within 16 cycles, no function has more than two open, every request
-is answered within 2,000 cycles not counting stalled cycles, a seed take is
-16 words or none, an OK answer is three beats that carry the first 12 of the
-16 words just taken, in order and none with a double error, and a stalled
-beat stays unchanged.
+port and the seed takes. Each request is timed from its own take to the last
+beat of its own answer, not counting cycles with an answer beat stalled, and
+must end within 2,000 such cycles. A request judged while its function holds
+another whose answer has not begun must be refused within 16 of them, and a
+one-beat refusal is matched to such a request before the held one when both
+carry the same generation bit. No function has more than two requests open,
+a seed take is 16 words or none, an OK answer is three beats that carry the
+first 12 of the 16 words just taken, in order and none with a double error,
+and a stalled beat stays unchanged.
 
 DMA rings and MSI-X
 ===================
@@ -656,6 +680,11 @@ queued ahead of completions that are still waiting at the host.
        bus mastering goes off: no message within the same 9-beat bound, the
        pending bit reads 1, and the message arrives once bus mastering
        returns
+   * - ats_unexp_func
+     - translation completions with tags of no request, sent with an
+       ``rx_func`` of 33, 34, 45, 62 and 63 and twice for VF 2: one
+       unexpected-completion record each with its own ``rx_func`` and
+       header, and ATC_UNEXP 7
    * - ats_sweep_fault
      - a ring's retry answered with W clear, UR or CA while one fault is
        counted, and a sweep of its function held back by posted credits.
@@ -1453,12 +1482,12 @@ property.
 
 These properties of the requirements stay with simulation:
 
-- the read bound (2,000 cycles from arrival to the first beat on TX). The
-  held-read SVA asserts that the first beat of every completion is taken
-  by the TX arbiter within 2,000 cycles of its read's arrival, and
-  ``top_read_bound`` and ``top_read_bound_edge`` measure the bound at the
-  top level. The formal proof covers the tracker's identity properties
-  only.
+- the read bound (2,000 cycles from arrival to the first beat on TX, not
+  counting cycles with ``tx_ready`` low). The top-level checker times every
+  window read from its header beat on RX to its completion's first beat on
+  TX and excuses, and counts, the reads that meet a cycle without the
+  completion credit margin. The ``top_read_bound`` tests measure the bound.
+  The formal proof covers the tracker's identity properties only.
 - the SHA-256 match of every delivered block and the exactly-once delivery
   of conditioned blocks (the entropy post-check)
 - translation, invalidation and the order of ring data, write-back and
