@@ -431,11 +431,23 @@ sent during the FLR must get UR, and the first register access after
        until 16 cycles before it falls, and the reads open at ``flr_req``
        answered and the VF's pool zero at ``flr_done``. A late ``flr_done``
        stops the reads, and the log shows whether it follows
+   * - rec_flr_reads_reg
+     - the same for a VF with four FN_ID and FN_LEVEL reads, started three
+       cycles apart. Started together, they stay two cycles apart on RX,
+       and once in each round trip of about 12 cycles no completion of the
+       VF is waiting to leave, so an FLR that wrongly waited for the UR
+       completions of reads arriving during it would still end on time.
+       rec_flr_reads_vf shows that fault only when its window reads happen
+       to be spread at ``flr_req``, as they are with its seed
    * - rec_flr_reads_pf
-     - the same for the PF, with two reads of each odd VF also kept
-       outstanding. The reset of each VF ends on its own, so a VF may
-       answer reads before the PF's ``flr_done``, but it never refuses one
-       after answering one. Only the PF's pool is judged at ``flr_done``
+     - the same for the PF, whose four reads are 16-DW and 2-DW window
+       reads sent ahead of the VF reads waiting in the host queue, with two
+       reads of each odd VF also kept outstanding. The reset of each VF ends
+       on its own, so a VF may answer reads before the PF's ``flr_done``,
+       but it never refuses one after answering one. Only the PF's pool is
+       judged at ``flr_done``. Once the VF resets have ended, the VF reads
+       they answer delay the PF's reads, so a PF FLR that wrongly waited for
+       those UR completions would still end within 4,000 cycles here
    * - rec_taken_held
      - posted and non-posted credits held for 10,000 cycles while a TLP
        taken by the TX arbiter waits: an FLR with a ring entry held ends
@@ -462,13 +474,16 @@ sent during the FLR must get UR, and the first register access after
        after the last: no reset or busy flag on that read, every ring
        writing on
 
-The entropy post-check runs after each of them, so a zero word, a repeated
-word or a word of a reset pool in any entry or read fails the test. The
-share, reset and zeroize tests start from a random state. rec_flr_reads_vf
-and rec_flr_reads_pf run with infinite credits and ``tx_ready`` high, and
-because their requests go on through the FLR they make no first register
-access after ``flr_done``. Every other test runs with limited posted credits
-returned after random delays.
+The entropy post-check runs after each of them except rec_flr_reads_reg,
+whose register reads deliver no entropy, so a zero word, a repeated word or
+a word of a reset pool in any entry or read fails the test. The share,
+reset and zeroize tests start from a random state. The three rec_flr_reads
+tests run with infinite credits and ``tx_ready`` high, and because their
+requests go on through the FLR they make no first register access after
+``flr_done``. Each of them logs how many reads of the reset function were in
+the block on average during the FLR and how long they waited in the host
+queue. Every other test runs with limited posted credits returned after
+random delays.
 
 Translation cache
 =================

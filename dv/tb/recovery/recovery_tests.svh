@@ -2396,37 +2396,120 @@ task automatic test_taken_held();
   ring_counts(fe, "taken_held VF 5");
 endtask
 
-// REC_FLR_READS_VF AND REC_FLR_READS_PF
+// REC_FLR_READS_VF, REC_FLR_READS_REG AND REC_FLR_READS_PF
 // Reads of the reset function go on through the whole FLR, a new one sent as
 // soon as one completes, so RX never goes quiet for the function. Either
 // answer is taken from a request that arrives within 16 cycles of an edge.
 localparam int FLR_EDGE_CYCLES = 16;
 localparam int FLR_READS_VF = 6;
+localparam int FLR_READS_REG_VF = 11;
 localparam int FLR_READS_WAIT = 20000;
 
-bit kept_on[CM_NFUNC];
-cm_req kept_log[$];
+// Register reads started together stay two cycles apart on RX, so in each
+// round trip of about 12 cycles there is a cycle with no completion of the
+// function waiting to leave. Started three cycles apart, one always waits.
+localparam int FLR_READS_SPACING = 3;
 
-task automatic kept_loop(int f);
+typedef enum int {
+  KEPT_MIXED,    // 16-DW and 2-DW window reads, FN_ID and FN_LEVEL
+  KEPT_WINDOW,   // 16-DW and 2-DW window reads
+  KEPT_REGISTER  // FN_ID and FN_LEVEL
+} kept_mix_e;
+
+bit kept_on[CM_NFUNC];
+bit kept_ahead[CM_NFUNC];  // reads go ahead of other functions' waiting reads
+cm_req kept_log[$];
+longint kept_queued_at[$];  // cycle each read of kept_log entered the host queue
+bit kept_watching;
+
+// The host queue holds the reads of every function in one line, so with many
+// readers a read waits there for tens of cycles. Reads of a function marked
+// ahead are moved in front of the reads of unmarked functions.
+function automatic void send_ahead(cm_req r);
+  int at = 0;
+  for (int i = ctrl.np_queue.size() - 1; i >= 0; i--) begin
+    if (ctrl.np_queue[i] != r) continue;
+    ctrl.np_queue.delete(i);
+    while (at < ctrl.np_queue.size() && kept_ahead[ctrl.np_queue[at].func]) at++;
+    ctrl.np_queue.insert(at, r);
+    return;
+  end
+endfunction
+
+// The first reads of the loop are sent spacing cycles apart. Each read comes
+// back after the same number of cycles while its latency does not change, so
+// the reads keep the spacing they started with.
+task automatic kept_loop(int f, kept_mix_e mix, int spacing);
   cm_req r;
+  int started = 0;
   while (kept_on[f]) begin
-    case ($urandom_range(3))
+    int kind;
+    if (started > 0 && started < guest[f].max_inflight) repeat (spacing) @(posedge clk);
+    started++;
+    case (mix)
+      KEPT_WINDOW: kind = $urandom_range(1);
+      KEPT_REGISTER: kind = $urandom_range(3, 2);
+      default: kind = $urandom_range(3);
+    endcase
+    case (kind)
       0: guest[f].window_read(CM_RD_MAX_DW, r);
       1: guest[f].window_read(2, r);
       2: guest[f].reg_read(CM_FN_ID, 1, r);
       default: guest[f].reg_read(CM_FN_LEVEL, 1, r);
     endcase
+    if (kept_ahead[f]) send_ahead(r);
     kept_log.push_back(r);
+    kept_queued_at.push_back(vif.cycle);
   end
 endtask
 
-task automatic keep_reads(int f, int count);
+task automatic keep_reads(int f, int count, kept_mix_e mix = KEPT_MIXED, int spacing = 0,
+                          bit ahead = 0);
   guest[f].max_inflight = count;
   kept_on[f] = 1;
+  kept_ahead[f] = ahead;
   fork
     automatic int g = f;
-    kept_loop(g);
+    automatic kept_mix_e m = mix;
+    automatic int s = spacing;
+    kept_loop(g, m, s);
   join_none
+endtask
+
+// Reads of f that have arrived and are not yet answered, counted each cycle
+// while kept_watching is set, and the cycles they spent in the host queue
+task automatic watch_kept(int f, string what);
+  cm_req open[$];
+  int next = 0;
+  longint first = vif.cycle;
+  longint cycles = 0;
+  longint in_block_sum = 0;
+  int empty = 0;
+  int arrived = 0;
+  longint waited = 0;
+  while (kept_watching) begin
+    int in_block = 0;
+    @(negedge clk);
+    for (; next < kept_log.size(); next++)
+    if (kept_log[next].func == f) open.push_back(kept_log[next]);
+    for (int i = open.size() - 1; i >= 0; i--) begin
+      if (open[i].done || open[i].dropped) open.delete(i);
+      else if (open[i].arrival != 0) in_block++;
+    end
+    cycles++;
+    in_block_sum += in_block;
+    empty += in_block == 0;
+  end
+  foreach (kept_log[i]) begin
+    cm_req r = kept_log[i];
+    if (r.func != f || r.arrival < first || r.arrival >= vif.cycle) continue;
+    arrived++;
+    waited += r.arrival - kept_queued_at[i];
+  end
+  $display(
+      "%s: function %0d had %0.2f reads in the block on average over %0d cycles from flr_req, none in %0d cycles, %0d reads arrived after %0.1f cycles in the host queue on average",
+      what, f, real'(in_block_sum) / (cycles > 0 ? cycles : 1), cycles, empty, arrived,
+      real'(waited) / (arrived > 0 ? arrived : 1));
 endtask
 
 function automatic int kept_outstanding(int f);
@@ -2480,11 +2563,16 @@ task automatic flr_under_reads(int f, string what, output longint latency,
            open_count);
 
   // RESET RUNNING
+  kept_watching = 1;
+  fork
+    watch_kept(f, what);
+  join_none
   while (!vif.flr_done[f] && vif.cycle < start + FLR_READS_WAIT) begin
     @(posedge clk);
     if (vif.cycle == start + FLR_EDGE_CYCLES) edge_window(f, 0, 0);
   end
   latency = vif.cycle - start;
+  kept_watching = 0;
   check(vif.flr_done[f] && latency <= 4000, $sformatf(
         "%s: flr_done[%0d] %s %0d cycles after flr_req with reads kept outstanding, limit 4000",
         what,
@@ -2564,9 +2652,8 @@ task automatic check_vf_resets(longint start, longint fall, string what, output 
 endtask
 
 // Four reads to the reset function, and for a PF FLR two to each odd VF
-task automatic test_flr_reads(bit pf);
-  string what = pf ? "flr_reads_pf" : "flr_reads_vf";
-  int f = pf ? 0 : FLR_READS_VF;
+task automatic test_flr_reads(string what, int f, kept_mix_e mix, int spacing = 0);
+  bit pf = f == 0;
   int readers[$];
   int sent;
   int answered = 0;
@@ -2582,7 +2669,11 @@ task automatic test_flr_reads(bit pf);
   if (pf) for (int g = 1; g <= CM_NVF; g += 2) readers.push_back(g);
 
   // READS IN A STEADY STATE
-  foreach (readers[i]) keep_reads(readers[i], readers[i] == f ? 4 : 2);
+  // The PF's reads are sent ahead of the VFs', so that its four wait in the
+  // block rather than in the host queue behind the VF reads
+  foreach (readers[i])
+    if (readers[i] == f) keep_reads(f, 4, mix, spacing, pf);
+    else keep_reads(readers[i], 2);
   repeat (3000) @(posedge clk);
   check(kept_outstanding(f) >= 3, $sformatf(
         "%s: %0d reads outstanding to function %0d before the FLR", what, kept_outstanding(f), f));

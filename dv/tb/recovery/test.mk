@@ -170,6 +170,13 @@ rec_flr_reads_vf.seed := 70
 rec_flr_reads_vf.args := +TEST=flr_reads_vf +MAX_CYCLES=150000
 rec_flr_reads_vf.post := $(REC_CHECK) --min-blocks 12
 
+# Register reads deliver no entropy, so this one has no entropy check
+TESTS += rec_flr_reads_reg
+rec_flr_reads_reg.files := $(REC_FILES)
+rec_flr_reads_reg.top := tb_top
+rec_flr_reads_reg.seed := 72
+rec_flr_reads_reg.args := +TEST=flr_reads_reg +MAX_CYCLES=150000
+
 TESTS += rec_flr_reads_pf
 rec_flr_reads_pf.files := $(REC_FILES)
 rec_flr_reads_pf.top := tb_top
