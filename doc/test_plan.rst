@@ -425,29 +425,34 @@ sent during the FLR must get UR, and the first register access after
        afterwards
    * - rec_flr_reads_vf
      - four reads of a VF kept outstanding through its FLR and after it, a
-       new one sent as each completes (16-DW and 2-DW window reads, FN_ID
-       and FN_LEVEL): ``flr_done`` within 4,000 cycles, every read answered
-       once, UR with its error record from 16 cycles after ``flr_req`` rises
-       until 16 cycles before it falls, and the reads open at ``flr_req``
-       answered and the VF's pool zero at ``flr_done``. A late ``flr_done``
-       stops the reads, and the log shows whether it follows
+       new one sent as each completes but not within three cycles of the
+       last (16-DW and 2-DW window reads, FN_ID and FN_LEVEL): ``flr_done``
+       within 4,000 cycles, every read answered once, UR with its error
+       record from 16 cycles after ``flr_req`` rises until 16 cycles before
+       it falls, and the reads open at ``flr_req`` answered and the VF's pool
+       zero at ``flr_done``. A late ``flr_done`` stops the reads, and the log
+       shows whether it follows. Reads sent together stay two cycles apart on
+       RX, and once in each UR round trip of about 12 cycles no completion
+       of the VF is waiting to leave, so an FLR that wrongly waited for the
+       UR completions of reads arriving during it would still end on time.
+       Spacing only the first reads is not enough, because the window reads
+       lose that spread before ``flr_req``
    * - rec_flr_reads_reg
-     - the same for a VF with four FN_ID and FN_LEVEL reads, started three
-       cycles apart. Started together, they stay two cycles apart on RX,
-       and once in each round trip of about 12 cycles no completion of the
-       VF is waiting to leave, so an FLR that wrongly waited for the UR
-       completions of reads arriving during it would still end on time.
-       rec_flr_reads_vf shows that fault only when its window reads happen
-       to be spread at ``flr_req``, as they are with its seed
+     - the same for a VF with four FN_ID and FN_LEVEL reads
    * - rec_flr_reads_pf
-     - the same for the PF, whose four reads are 16-DW and 2-DW window
-       reads sent ahead of the VF reads waiting in the host queue, with two
-       reads of each odd VF also kept outstanding. The reset of each VF ends
-       on its own, so a VF may answer reads before the PF's ``flr_done``,
-       but it never refuses one after answering one. Only the PF's pool is
-       judged at ``flr_done``. Once the VF resets have ended, the VF reads
-       they answer delay the PF's reads, so a PF FLR that wrongly waited for
-       those UR completions would still end within 4,000 cycles here
+     - the same for the PF alone, with VF Enable set and every VF present
+       but not read. The VF resets run inside the PF FLR, and only the PF's
+       pool is judged at ``flr_done``
+   * - rec_flr_reads_pf_vfs
+     - the PF with four 16-DW and 2-DW window reads, not spaced and sent
+       ahead of the VF reads waiting in the host queue, and two reads of each
+       odd VF also kept outstanding. The reset of each VF ends on its own,
+       so a VF may answer reads before the PF's ``flr_done``, but it never
+       refuses one after answering one. Only the PF's pool is judged at
+       ``flr_done``. Once the VF resets have ended, the VF reads they answer
+       delay the PF's reads, so a PF FLR that wrongly waited for those UR
+       completions would still end within 4,000 cycles here. That fault is
+       left to rec_flr_reads_pf
    * - rec_taken_held
      - posted and non-posted credits held for 10,000 cycles while a TLP
        taken by the TX arbiter waits: an FLR with a ring entry held ends
@@ -477,7 +482,7 @@ sent during the FLR must get UR, and the first register access after
 The entropy post-check runs after each of them except rec_flr_reads_reg,
 whose register reads deliver no entropy, so a zero word, a repeated word or
 a word of a reset pool in any entry or read fails the test. The share,
-reset and zeroize tests start from a random state. The three rec_flr_reads
+reset and zeroize tests start from a random state. The four rec_flr_reads
 tests run with infinite credits and ``tx_ready`` high, and because their
 requests go on through the FLR they make no first register access after
 ``flr_done``. Each of them logs how many reads of the reset function were in

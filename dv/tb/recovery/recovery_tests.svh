@@ -2396,7 +2396,7 @@ task automatic test_taken_held();
   ring_counts(fe, "taken_held VF 5");
 endtask
 
-// REC_FLR_READS_VF, REC_FLR_READS_REG AND REC_FLR_READS_PF
+// REC_FLR_READS_VF, REC_FLR_READS_REG, REC_FLR_READS_PF AND REC_FLR_READS_PF_VFS
 // Reads of the reset function go on through the whole FLR, a new one sent as
 // soon as one completes, so RX never goes quiet for the function. Either
 // answer is taken from a request that arrives within 16 cycles of an edge.
@@ -2405,9 +2405,9 @@ localparam int FLR_READS_VF = 6;
 localparam int FLR_READS_REG_VF = 11;
 localparam int FLR_READS_WAIT = 20000;
 
-// Register reads started together stay two cycles apart on RX, so in each
-// round trip of about 12 cycles there is a cycle with no completion of the
-// function waiting to leave. Started three cycles apart, one always waits.
+// Reads sent together stay two cycles apart on RX, so in each UR round trip
+// of about 12 cycles there is a cycle with no completion of the function
+// waiting to leave. Kept three cycles apart, one always waits.
 localparam int FLR_READS_SPACING = 3;
 
 typedef enum int {
@@ -2436,16 +2436,16 @@ function automatic void send_ahead(cm_req r);
   end
 endfunction
 
-// The first reads of the loop are sent spacing cycles apart. Each read comes
-// back after the same number of cycles while its latency does not change, so
-// the reads keep the spacing they started with.
+// A read is sent no sooner than spacing cycles after the last one. Spacing
+// only the first reads is not enough once window reads are in the mix, whose
+// latencies differ, because the spread at flr_req is then left to the seed.
 task automatic kept_loop(int f, kept_mix_e mix, int spacing);
-  cm_req r;
-  int started = 0;
+  cm_req  r;
+  longint last_sent = -1;
   while (kept_on[f]) begin
     int kind;
-    if (started > 0 && started < guest[f].max_inflight) repeat (spacing) @(posedge clk);
-    started++;
+    guest[f].wait_slot();
+    while (last_sent >= 0 && vif.cycle < last_sent + spacing) @(posedge clk);
     case (mix)
       KEPT_WINDOW: kind = $urandom_range(1);
       KEPT_REGISTER: kind = $urandom_range(3, 2);
@@ -2457,6 +2457,7 @@ task automatic kept_loop(int f, kept_mix_e mix, int spacing);
       2: guest[f].reg_read(CM_FN_ID, 1, r);
       default: guest[f].reg_read(CM_FN_LEVEL, 1, r);
     endcase
+    last_sent = vif.cycle;
     if (kept_ahead[f]) send_ahead(r);
     kept_log.push_back(r);
     kept_queued_at.push_back(vif.cycle);
@@ -2651,8 +2652,9 @@ task automatic check_vf_resets(longint start, longint fall, string what, output 
   end
 endtask
 
-// Four reads to the reset function, and for a PF FLR two to each odd VF
-task automatic test_flr_reads(string what, int f, kept_mix_e mix, int spacing = 0);
+// Four reads to the reset function, and with_vfs two to each odd VF as well
+task automatic test_flr_reads(string what, int f, kept_mix_e mix, int spacing = 0,
+                              bit with_vfs = 0);
   bit pf = f == 0;
   int readers[$];
   int sent;
@@ -2666,13 +2668,13 @@ task automatic test_flr_reads(string what, int f, kept_mix_e mix, int spacing = 
   boot(pf ? 16'h1500 : 16'h1400);
   wait_healthy(SRC_ALL, 20000);
   readers.push_back(f);
-  if (pf) for (int g = 1; g <= CM_NVF; g += 2) readers.push_back(g);
+  if (with_vfs) for (int g = 1; g <= CM_NVF; g += 2) readers.push_back(g);
 
   // READS IN A STEADY STATE
   // The PF's reads are sent ahead of the VFs', so that its four wait in the
   // block rather than in the host queue behind the VF reads
   foreach (readers[i])
-    if (readers[i] == f) keep_reads(f, 4, mix, spacing, pf);
+    if (readers[i] == f) keep_reads(f, 4, mix, spacing, with_vfs);
     else keep_reads(readers[i], 2);
   repeat (3000) @(posedge clk);
   check(kept_outstanding(f) >= 3, $sformatf(
@@ -2697,7 +2699,7 @@ task automatic test_flr_reads(string what, int f, kept_mix_e mix, int spacing = 
     if (r.done && r.label == "window read" && r.len >= 2 && r.header_dw[CM_EH_RESET])
       reset_flags++;
   end
-  if (pf && finished) begin
+  if (with_vfs && finished) begin
     longint first;
     longint last;
     check_vf_resets(flr_start_at[0], fall, what, first, last);

@@ -185,10 +185,11 @@ module tb_top;
       "flr_queued_drop_late": test_flr_queued_drop(1);
       "wb_master_off": test_wb_master_off();
       "taken_held": test_taken_held();
-      "flr_reads_vf": test_flr_reads(test_name, FLR_READS_VF, KEPT_MIXED);
+      "flr_reads_vf": test_flr_reads(test_name, FLR_READS_VF, KEPT_MIXED, FLR_READS_SPACING);
       "flr_reads_reg":
       test_flr_reads(test_name, FLR_READS_REG_VF, KEPT_REGISTER, FLR_READS_SPACING);
-      "flr_reads_pf": test_flr_reads(test_name, 0, KEPT_WINDOW);
+      "flr_reads_pf": test_flr_reads(test_name, 0, KEPT_MIXED, FLR_READS_SPACING);
+      "flr_reads_pf_vfs": test_flr_reads(test_name, 0, KEPT_WINDOW, 0, 1);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -180,6 +180,13 @@ rec_flr_reads_reg.args := +TEST=flr_reads_reg +MAX_CYCLES=150000
 TESTS += rec_flr_reads_pf
 rec_flr_reads_pf.files := $(REC_FILES)
 rec_flr_reads_pf.top := tb_top
-rec_flr_reads_pf.seed := 71
+rec_flr_reads_pf.seed := 73
 rec_flr_reads_pf.args := +TEST=flr_reads_pf +MAX_CYCLES=150000
-rec_flr_reads_pf.post := $(REC_CHECK) --min-blocks 20
+rec_flr_reads_pf.post := $(REC_CHECK) --min-blocks 12
+
+TESTS += rec_flr_reads_pf_vfs
+rec_flr_reads_pf_vfs.files := $(REC_FILES)
+rec_flr_reads_pf_vfs.top := tb_top
+rec_flr_reads_pf_vfs.seed := 71
+rec_flr_reads_pf_vfs.args := +TEST=flr_reads_pf_vfs +MAX_CYCLES=150000
+rec_flr_reads_pf_vfs.post := $(REC_CHECK) --min-blocks 20
