@@ -761,6 +761,8 @@
     check_status(held, CM_SEED_EMPTY);
 
     watch_req_ready = 0;
+  endtask
+
   // Requests of one function that overlap around a held request's deadline,
   // with the answer port always ready. The second request is taken two
   // cycles before the first one's EMPTY is offered, so it is refused while
