@@ -13,12 +13,13 @@ synth-unit:
 	@echo "worst path: $(SYNTH_UNIT_DIR)/worst_path.txt"
 
 # Whole design at full size: worst path, estimate, area and the worst slack of
-# each unit. Synthesis aims at 95 % of the period here, because its estimate
-# and the timing report of the whole design part by up to about 100 ps.
+# each unit. Synthesis aims at 92 % of the period here, because its estimate
+# and the timing report of the whole design part by up to about 100 ps, and
+# the report also charges the clock uncertainty of the constraints.
 .PHONY: synth
 
 synth:
-	$(MAKE) synth-unit UNIT=cm_top SYNTH_AIM=0.95
+	$(MAKE) synth-unit UNIT=cm_top SYNTH_AIM=0.92
 	python3 $(ROOT)/tools/unit_slack.py $(BUILD)/synth_cm_top/endpoints_all.txt | tee $(BUILD)/synth_cm_top/unit_slack.txt
 
 # The CTR_DRBG engine at full size, a top level of its own
