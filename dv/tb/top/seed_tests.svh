@@ -766,8 +766,8 @@
   // Requests of one function that overlap around a held request's deadline,
   // with the answer port always ready. The second request is taken two
   // cycles before the first one's EMPTY is offered, so it is refused while
-  // that answer leaves, and the third is taken as the refusal leaves and is
-  // held to its own deadline. Then requests come back to back from a held
+  // that answer leaves, and the third is taken in the cycle after the refusal
+  // leaves and is held to its own deadline. Then requests come back to back from a held
   // request's take on.
   task automatic test_seed_overlap();
     cm_seed_req first;
@@ -804,7 +804,7 @@
           "second request taken at %0d and answered at %0d, first answered at %0d",
           second.accepted - first.accepted, second.answered - first.accepted,
           first.answered - first.accepted));
-    check(third.accepted <= second.answered, $sformatf(
+    check(third.accepted == second.answered + 1, $sformatf(
           "third request taken %0d cycles after the second one's answer",
           third.accepted - second.answered));
     check(third.answered - third.accepted >= CM_SEED_DEADLINE, $sformatf(
