@@ -448,7 +448,8 @@ Faults found in the released block, with the tests that showed them.
        is in FLR, and the TX arbiter leaves flagged completions out of
        ``txa_ctl_pending``. An FLR waits only for the completions of
        requests that arrived before it.
-     - rec_flr_reads_vf, rec_flr_reads_pf, txa_flr_cpl, rxd_smoke
+     - rec_flr_reads_vf, rec_flr_reads_reg, rec_flr_reads_pf, txa_flr_cpl,
+       rxd_smoke
    * - A5
      - A refusal freed the seed intake when it was loaded onto the answer
        port rather than when the port took it. With a request of the
