@@ -19,11 +19,6 @@ Features not built
 - ``make pnr``, ``make equiv``, ``make equiv-routed`` and ``make gl`` run
   outside CI, as a release step. The layout goes unit by unit (see the
   layout notes in ``pnr/``).
-- The layouts of ``cm_pool``, ``cm_txa``, ``cm_msix``, ``cm_atc`` and
-  ``cm_dma`` were not repeated after the seed port and the withdrawal of
-  taken requests changed them. Their netlists were proved equal to the RTL
-  again and the whole design meets 480 MHz in synthesis, but their routed
-  slack is not known.
 
 Targets not met or not measured
 ===============================
@@ -45,17 +40,25 @@ Targets not met or not measured
   blocks, so 3% is 0.7 blocks, less than one entry. 4 of the 32 VFs end 1.75
   blocks (7.4%) short, and every VF ends within one entry, which the test
   asserts. Both tests print each miss.
-- The 2,000-cycle read bound holds only while the controller grants at least
-  8 completion header and 32 data credits and returns each within 64
-  cycles. With 3 header credits returned up to 118 cycles late, a read
-  completed 2,788 cycles after arrival (``make test-top_credit_starved``).
+- The 2,000-cycle read bound is promised only while the completion credits
+  keep the margin that the interface specification gives under "Entropy
+  reads", and it does not count cycles with ``tx_ready`` low. In
+  ``make test-top_credit_starved`` the first half runs on 3 header credits
+  returned up to 118 cycles late. A read then completed 2,650 cycles after
+  arrival (2,339 with ``tx_ready`` high), and the checker excused the 481
+  reads of that half. Once a grant restores the margin, it timed 3,039
+  reads, the longest at 1,544 cycles.
 - The 4,000-cycle FLR bound holds with posted and non-posted credits held
   for the function's memory requests, which the TX arbiter withdraws
   (``rec_taken_held`` ends its FLR in 518 cycles with credits held for
   10,000, and ``rec_msix_early_late`` in at most 2,057). Completions and
-  invalidate completions of the function already taken by the arbiter are
-  still sent before ``flr_done``, so an FLR that meets one of them waits for
-  completion or posted credits. A register-read completion also waits for
+  invalidate completions of the function already taken by the arbiter when
+  the FLR starts are still sent before ``flr_done``, so an FLR that meets
+  one of them waits for completion or posted credits. The completions of
+  requests that arrive during the FLR are sent but not waited for, so
+  traffic to the function does not hold the FLR (``rec_flr_reads_vf``,
+  ``rec_flr_reads_reg`` and ``rec_flr_reads_pf`` end in 518 to 2,058
+  cycles). A register-read completion also waits for
   the posted TLPs taken before its read, of any function. A dropped ring
   write of the function queued in the ring engine behind another
   function's TLP does not hold the FLR (``rec_flr_queued_drop_late``), but
@@ -93,6 +96,16 @@ Weaknesses
   the tracker.
 - A window read already queued in RX decode when an FLR starts can reach the
   tracker after ``flr_done``. It still gets exactly one completion.
+- The TX arbiter counts a function's completions from the cycle it takes
+  their first beat. A register-read completion of a request checked before
+  the FLR that still waits in RX decode's completion queue when the FLR
+  starts, for example behind completions that wait for posted credits, is
+  not yet counted, so it can leave after ``flr_done`` (518 and 6,882 cycles
+  after ``flr_req`` in a directed check with posted credits held).
+- Inside a PF FLR the reference model accepts either answer, UR or a normal
+  completion, for a request to a VF until ``flr_req[0]`` falls, while the
+  block answers a VF normally as soon as its own reset ends. The model
+  therefore does not check when each VF's reset ends.
 - After a one-beat TLP the TX arbiter waits a cycle before granting the same
   port or credit type again.
 - Expired held-read completions have strict priority only once completion
@@ -126,12 +139,21 @@ Weaknesses
   (204 s in its last run) and runs outside CI (``make formal-atc_clear``). The read bound has no
   proof and is checked by SVA and the top-level tests in simulation.
 - Synthesis stops improving a path once it meets its budget, so slack moves
-  by up to 60 ps between runs on nearly the same RTL. ``make synth`` aims at
-  95% of the period to keep that much in hand, and the whole design then
-  meets 480 MHz with 30 ps in the worst unit (``cm_ctl``). Some unit ports
-  keep less than the 120 ps of synthesis slack that the layout notes ask
-  for (``txa_dma_ready``, ``rxd_txa_data``, ``sfe_health_event``), and
-  the tightest unit layouts meet WC setup by about 20 ps.
+  by up to about 100 ps between runs on nearly the same RTL. With the
+  clock uncertainty of the constraints, three whole-design runs aimed at
+  95% of the period reported -79.9, -9.4 and -47.6 ps in ``cm_atc``.
+  ``make synth`` now aims at 92% and meets 480 MHz with 43.1 ps in the
+  worst unit (``cm_ctl``). Some unit ports keep less than the 120 ps of
+  synthesis slack that the layout notes ask for (listed there, the worst
+  ``ats_en`` into ``cm_atc``, whose unit synthesis reports -204.2 ps before
+  the layout buffers the net), and the tightest unit layouts meet WC setup
+  by 5.0 ps (``cm_dma``) and BC hold by 4.5 ps (``cm_cnd``).
+- The layout flow repairs hold with both corners loaded, so it sees BC
+  without the unconditional XOR2 and XNOR2 arcs of the FF library and can
+  stop short on a path through them. Only the sign-off run from the FF
+  library alone judges BC, and it found no negative hold in any unit.
+- A path between two units is charged the 40 ps setup uncertainty in each
+  unit's half, which is pessimistic by 40 ps on those paths.
 - The gate-level run binds no checkers, because the flat netlist keeps no
   internal nets. The reference model and the entropy check judge it.
 - A seed waits behind the held reads of its function. A function whose

@@ -7,13 +7,18 @@ per-function pools. Guests take entropy with held MMIO reads or from DMA
 rings in I/O virtual space, translated through ATS. It is Verilog-2005 for
 ASAP7 at 480 MHz on one clock.
 
-This is release 1.0.1. Every feature below is built, and no data corruption
+This is release 1.0.2. Every feature below is built, and no data corruption
 or hang is known. The targets it misses, and every weakness found so far,
 are in the known-issues document (`doc/known_issues.rst`). Since 1.0 the
 block has gained a seed port for its CTR_DRBG companion, the TX arbiter
 withdraws taken memory requests of a function that loses bus mastering or
 enters FLR, and a translation completion that meets a sweep's clear is
-discarded as stale. The companion is described below.
+discarded as stale. Since 1.0.1 an FLR no longer waits for the completions
+of requests that arrive during it, the seed port takes no further request
+of a function while a refusal or a held request's answer waits for the
+port, and the timing sign-off
+charges clock jitter, port drive and load and takes the fast corner from the
+FF library alone. The companion is described below.
 
 ```
  src_bit/valid[3:0] -> cm_sfe -> cm_cnd -> cm_pool <-> cm_hrt --------------------> cm_txa -> TX
@@ -62,7 +67,9 @@ discarded as stale. The companion is described below.
   memory request whose first beat has not started on the TX port is
   withdrawn once bus mastering falls or its function enters FLR, and a
   translation request also once ATS enable falls, so the FLR bound holds
-  with credits held.
+  with credits held. The completions that RX decode makes for requests
+  arriving during an FLR are not waited for, so a guest that keeps reading
+  cannot hold the FLR of its function.
 - A seed port that serves a CTR_DRBG engine from each function's own pool:
   16 words taken all or nothing, the first 12 delivered, after held reads
   and before ring entries, with a seed-wanted flag that keeps a starved
@@ -86,7 +93,8 @@ the release steps.
 | fairness, 32 VFs at weights 1 to 8, read-fed, every VF reading from reset | every VF within 0.78 blocks of its weighted share (bound one block); within 1.84% for every share of 33.3 blocks or more; 8 smaller shares miss 3%; a window that starts mid-run carries each VF's deficit at its start, up to about one more grant | `make test-top_fairness` |
 | fairness, every VF ring-fed | every VF within one entry of its share; 4 VFs miss 3% by 7.4% (shares of 23.8 blocks) | `make test-ring_throughput` |
 | idle VF's share released | 755 cycles (target 2,000) | `make test-top_idle_release` |
-| held read, arrival to first completion beat, 32 reads expiring together | 1,666 cycles (bound 2,000); 1,763 at the edge of the credit condition | `make test-top_read_bound`, `make test-top_read_bound_edge` |
+| held read, arrival to first completion beat, not counting cycles with `tx_ready` low, 32 reads expiring together | 1,434 cycles (bound 2,000; 1,666 with stalls counted); 1,209 at the edge of the credit condition (1,763); 1,627 with TX stalls around the deadlines (2,095) | `make test-top_read_bound`, `make test-top_read_bound_edge`, `make test-top_read_bound_edge_stall` |
+| held reads while `tx_ready` is low 1,000 cycles in every 3,000 | 2,093 reads timed, the longest 1,600 cycles with `tx_ready` high (2,554 with stalls counted) | `make test-top_read_bound_stall` |
 | health failure to quarantine, seen through SRC_QUARS | 19 cycles at most (limit 64); no byte of a quarantined window delivered | `make test-hl_quarantine` |
 | all sources failed | slowest read 1,559 cycles, every header FAILED, rings stop and resume after recover | `make test-hl_all_failed` |
 | FLR of a VF with a ring, held reads and MSI-X | 518 cycles (bound 4,000) | `make test-rec_flr_steps` |
@@ -94,20 +102,22 @@ the release steps.
 | other VFs' loss after an FLR of a VF, over 1,105,920 cycles | none of 31 VFs lost bytes (limit 10%); FLR 518 cycles | `make test-rec_flr_share` |
 | other VFs' loss after an FLR of the PF, same window | worst VF 3.3%, one block of 30 (limit 10%); FLR 2,058 cycles | `make test-rec_flr_share_pf` |
 | FLRs that catch a ring entry staged, numbered or on the TX port | 37 FLRs, 15 with an entry staged, 2 numbered, 4 on the port; every one done within 1,548 cycles | `make test-rec_flr_inflight`, `make test-rec_flr_inflight_ats` |
-| FLR of a VF whose dropped entry waits behind another VF's write, posted credits held up to 9,000 cycles | 534 cycles at most | `make test-rec_flr_queued_drop`, `make test-rec_flr_queued_drop_late` |
+| FLR of a VF whose dropped entry waits behind another VF's write, posted credits held up to 9,000 cycles | 548 cycles at most | `make test-rec_flr_queued_drop`, `make test-rec_flr_queued_drop_late` |
 | FLR, bus mastering fall and ATS enable fall with a TLP taken and held, posted and non-posted credits held 10,000 cycles | FLR done in 518 cycles, no held TLP of the function on the wire | `make test-rec_taken_held` |
 | early FLRs of VFs with MSI-X messages held by credits | 518 to 2,057 cycles (4,510 before the withdrawal) | `make test-rec_msix_early_late` |
+| FLR while the host keeps four reads outstanding to the function throughout, every read answered once | VF with window and register reads 518 cycles, VF with register reads 518, PF alone 2,058 (each over 20,000 before an FLR stopped waiting for the completions of requests that arrive during it); PF beside VFs keeping two reads each 2,106 | `make test-rec_flr_reads_vf`, `make test-rec_flr_reads_reg`, `make test-rec_flr_reads_pf`, `make test-rec_flr_reads_pf_vfs` |
 | seed port: slowest answer on empty pools, FLR with a seed waiting, retry after EMPTY with the seed-wanted flag | 1,538 cycles (bound 2,000); RESET 3 cycles after `flr_req`; retry answered in 31 cycles | `make test-top_seed_bound`, `make test-top_seed_flr`, `make test-top_seed_wanted` |
+| seed requests offered back to back while a refusal or a held answer waits for the port | at most two requests of a function open, `seed_req_ready` low until the cycle after the refusal's beat is taken | `make test-top_seed_refusal_wait`, `make test-pool_seed_refusal_wait`, `make test-pool_seed_held_wait` |
 | output rate with seeds asked for beside 31 reading functions | 0.956 bits per cycle (target 0.95) | `make test-top_seed_throughput` |
 | random test, every traffic class at once | 6 seeds of 250,000 cycles, the three correctness properties checked throughout | `make test-rand_s1` to `make test-rand_s6` |
 | formal proofs | 11 proofs in CI, 9 full (FIFO order, posted merge, arbiter fairness, pool takes, error queue, invalidation drain, one block 0 per source, and the engine's response unit and seed fetch) and 2 bounded (read ordering at 15 cycles, held-read identity at 9); the cache clear proof, bounded at 16 cycles, runs outside CI; each fails on its planted fault | `make formal`, `make formal-atc_clear`, `make formal-faults` |
 | line and branch coverage of the RTL of both top levels, every test under Verilator | 99.7% of lines (5,178 of 5,196), 99.0% of branches (2,228 of 2,251), 46 of 46 cover points hit; the 8 tests of the sequencer bench are left out because that bench stops under Verilator (see the known issues), every other test passes there | `make coverage` |
 | mutants, deliberate one-line faults | 61 rows over every unit of both top levels: 51 killed, 8 proved equivalent (M24, M29, M33, M34, M37, M48, M57, M58), 2 waived (M16, M25) | `make mutants` |
 | whole `make ci` on a clean clone | 1,378 s restricted to 6 cores of the 8, 1,377 s of it in the coverage step; 2,625 s restricted to 2 cores on the tree before the CTR_DRBG companion joined CI | `make ci` |
-| whole design at the slow corner, 480 MHz | met with no negative slack (337,191 cells, 82,762 um^2); worst slack per unit from 27.7 ps (`cm_ctl`) to 431 ps (`cm_sfe`), layout estimate 109 ps to spare | `make synth` |
-| unit netlists equal to their RTL | the five units changed since 1.0 proved again (`cm_pool`, `cm_txa`, `cm_msix`, `cm_atc`, `cm_dma`, the largest with 77,551 cells in 100 s); the other five as proved for 1.0 | `make equiv-unit UNIT=<unit>` |
-| layout, unit by unit, WC and BC corners | from release 1.0, not repeated for the five units changed since: 10 of 10 units routed with no DRC error, worst setup slack 21.2 ps (`cm_dma`, WC), worst hold slack 10.1 ps (`cm_pool`, BC), every routed netlist equal to its RTL | `make pnr`, `make equiv-routed` |
-| whole netlist from an unknown state in the simulator | control outputs known for 200 cycles after a reset from X; the first-proof test passes on the netlist, 21 blocks matched | `make gl` |
+| whole design at the slow corner, 480 MHz, with the constraints' clock uncertainty, port drive and load | met with no negative slack (337,050 cells, 82,908 um^2), synthesis aimed at 92% of the period; worst slack per unit from 43.1 ps (`cm_ctl`) to 392.1 ps (`cm_pool`), layout estimate 178 ps to spare | `make synth` |
+| unit netlists equal to their RTL | the six units changed since 1.0.1 proved again (`cm_rxd`, `cm_txa`, `cm_pool`, `cm_atc`, `cm_dma`, `cm_hrt`, the largest with 77,129 cells in 56 s); `cm_ctl`, `cm_cnd`, `cm_sfe` and `cm_msix` as proved before, and every routed netlist below | `make equiv-unit UNIT=<unit>` |
+| layout, unit by unit, WC and BC corners, 40 ps setup and 20 ps hold uncertainty, BC timed from the FF library alone | 10 of 10 units routed with no DRC error and no negative slack; worst setup slack 5.0 ps (`cm_dma`, WC), worst hold slack 4.5 ps (`cm_cnd`, BC); every routed netlist equal to its RTL | `make pnr-unit UNIT=<unit>` for each unit (as `make pnr` runs them), `make equiv-routed-unit UNIT=<unit>` |
+| whole netlist from an unknown state in the simulator | control outputs known for 200 cycles after a reset from X; the first-proof test passes on the netlist, 20 blocks matched | `make gl` |
 | translation protocol models | three models, no error, largest 1.1 million states in 55 s | `make model` |
 
 ## CTR_DRBG companion
@@ -155,7 +165,7 @@ interface specification is `doc/drbg_interface.rst`, and software includes
 | starts of other instances before a waiting command | 32 at most (target 33) | `make test-drbg_fair` |
 | `flr_req` to `flr_done` | 18 cycles at most (target 64) | `make test-drbg_flr_bound` |
 | mutants | 30 rows over the seven units: 24 killed, 6 proved equivalent | `make mutants` |
-| synthesis at the slow corner, 480 MHz | met, 185,435 cells, 27,754 um^2, worst unit slack 45.8 ps (`cm_dseed`) | `make synth-drbg` |
+| synthesis at the slow corner, 480 MHz, with the clock uncertainty, drive and load of the constraints | met, 185,609 cells, 27,761 um^2, worst unit slack 115.2 ps (`cm_dseq`) | `make synth-drbg` |
 | Chamomile-EP and the engine joined at the seed port: every seed 12 words of its own function's pool, used once | 101 seeds followed to their pools, 11,508 blocks recomputed | `make test-integ_seed_owner` |
 | weight-1 VF seeding beside 31 saturating VFs | first instantiate NO_ENTROPY, the retry answered 31 cycles after its request | `make test-integ_low_weight` |
 | ring VF at cap 2 alternating ring entries and reseeds | both keep moving in every 10,000-cycle slice; a reseed may end NO_ENTROPY at the seed deadline | `make test-integ_ring_cap2` |
