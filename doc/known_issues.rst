@@ -69,14 +69,14 @@ Targets not met or not measured
   block in so short a window even without the FLR. In the PF FLR run seven
   VFs lost their only block of that short window.
 
-- ``make ci`` on a clean clone took 1,378 s restricted to 6 of the 8 cores,
-  and 2,625 s restricted to 2 cores on the tree before the CTR_DRBG engine
-  joined CI. The engine and the seed port add 60 tests and seven Verilator builds, and
-  a two-core run of the final tree was not finished before this landing, so
-  its time against the 60 minutes asked for two cores is not known. The
-  coverage step is the longest (1,377 s of the six-core run), and its
-  longest runs (``rec_flr_share``, ``rec_flr_share_pf``, ``ats_dr10``) have
-  no shorter form for the coverage run.
+- ``make ci`` on a clean clone took 5,534 s (92 minutes) restricted to 2 of
+  the 8 cores, against an aim of 60 minutes on two cores. The coverage
+  step is the longest: its Verilator builds run beside the other steps for
+  about the first 50 minutes, and its 225 runs take the rest (the longest
+  are ``rec_flr_share`` and ``rec_flr_share_pf`` at about 490 s each and
+  ``ats_dr10`` at 434 s, which have no shorter form for the coverage run).
+  The simulator's 233 tests had all finished about 45 minutes into the
+  run.
 
 Weaknesses
 ==========

@@ -85,7 +85,7 @@ the release steps.
 
 | figure | value | make target |
 |---|---|---|
-| tests, both top levels and the integration bench | 220 passed, 0 failed, 0 known failures | `make test` |
+| tests, both top levels and the integration bench | 233 passed, 0 failed, 0 known failures | `make test` |
 | delivered blocks matching SHA-256 of a logged window | every block of every test; 21 of 21 in the first proof (PF and VF 1, one source) | `make test-top_first_proof` |
 | output rate, four healthy sources, 33 functions reading | 0.973 bits per cycle over 200,000 cycles (target 0.95) | `make test-top_throughput` |
 | output rate, every VF ring-fed, ATS off | 0.973 bits per cycle | `make test-ring_throughput` |
@@ -111,9 +111,9 @@ the release steps.
 | output rate with seeds asked for beside 31 reading functions | 0.956 bits per cycle (target 0.95) | `make test-top_seed_throughput` |
 | random test, every traffic class at once | 6 seeds of 250,000 cycles, the three correctness properties checked throughout | `make test-rand_s1` to `make test-rand_s6` |
 | formal proofs | 11 proofs in CI, 9 full (FIFO order, posted merge, arbiter fairness, pool takes, error queue, invalidation drain, one block 0 per source, and the engine's response unit and seed fetch) and 2 bounded (read ordering at 15 cycles, held-read identity at 9); the cache clear proof, bounded at 16 cycles, runs outside CI; each fails on its planted fault | `make formal`, `make formal-atc_clear`, `make formal-faults` |
-| line and branch coverage of the RTL of both top levels, every test under Verilator | 99.7% of lines (5,178 of 5,196), 99.0% of branches (2,228 of 2,251), 46 of 46 cover points hit; the 8 tests of the sequencer bench are left out because that bench stops under Verilator (see the known issues), every other test passes there | `make coverage` |
+| line and branch coverage of the RTL of both top levels, every test under Verilator | 99.7% of lines (5,212 of 5,230), 99.0% of branches (2,232 of 2,255), 46 of 46 cover points hit; the 8 tests of the sequencer bench are left out because that bench stops under Verilator (see the known issues), every other test passes there | `make coverage` |
 | mutants, deliberate one-line faults | 61 rows over every unit of both top levels: 51 killed, 8 proved equivalent (M24, M29, M33, M34, M37, M48, M57, M58), 2 waived (M16, M25) | `make mutants` |
-| whole `make ci` on a clean clone | 1,378 s restricted to 6 cores of the 8, 1,377 s of it in the coverage step; 2,625 s restricted to 2 cores on the tree before the CTR_DRBG companion joined CI | `make ci` |
+| whole `make ci` on a clean clone | 5,534 s restricted to 2 of the 8 cores, against an aim of 60 minutes on 2 cores (see the known issues), 5,520 s of it in the coverage step | `make ci` |
 | whole design at the slow corner, 480 MHz, with the constraints' clock uncertainty, port drive and load | met with no negative slack (337,050 cells, 82,908 um^2), synthesis aimed at 92% of the period; worst slack per unit from 43.1 ps (`cm_ctl`) to 392.1 ps (`cm_pool`), layout estimate 178 ps to spare | `make synth` |
 | unit netlists equal to their RTL | the six units changed since 1.0.1 proved again (`cm_rxd`, `cm_txa`, `cm_pool`, `cm_atc`, `cm_dma`, `cm_hrt`, the largest with 77,129 cells in 56 s); `cm_ctl`, `cm_cnd`, `cm_sfe` and `cm_msix` as proved before, and every routed netlist below | `make equiv-unit UNIT=<unit>` |
 | layout, unit by unit, WC and BC corners, 40 ps setup and 20 ps hold uncertainty, BC timed from the FF library alone | 10 of 10 units routed with no DRC error and no negative slack; worst setup slack 5.0 ps (`cm_dma`, WC), worst hold slack 4.5 ps (`cm_cnd`, BC); every routed netlist equal to its RTL | `make pnr-unit UNIT=<unit>` for each unit (as `make pnr` runs them), `make equiv-routed-unit UNIT=<unit>` |
