@@ -142,6 +142,16 @@ class cm_ctrl_model;
     return_max             = $urandom_range(bound_return, return_min);
   endfunction
 
+  // Finite completion credits, each returned within the given window
+  function void finite_cpl_credits(int headers, int data, int min_return, int max_return);
+    credit_inf[CRED_CPLH]  = 0;
+    credit_inf[CRED_CPLD]  = 0;
+    credit_init[CRED_CPLH] = headers;
+    credit_init[CRED_CPLD] = data;
+    return_min             = min_return;
+    return_max             = max_return;
+  endfunction
+
   function string credit_text();
     return $sformatf(
         "CplH %s, CplD %s, credits back after %0d to %0d cycles, read bound %s",

@@ -57,12 +57,7 @@ task automatic full_rate_setup();
   end
   ctrl.tx_ready_pct = 95;
   ctrl.err_ready_pct = 100;
-  ctrl.credit_inf[CRED_CPLH] = 0;
-  ctrl.credit_inf[CRED_CPLD] = 0;
-  ctrl.credit_init[CRED_CPLH] = 32;
-  ctrl.credit_init[CRED_CPLD] = 256;
-  ctrl.return_min = 4;
-  ctrl.return_max = 40;
+  ctrl.finite_cpl_credits(32, 256, 4, 40);
   check(ctrl.read_bound_holds(), "credits outside the condition of the read bound");
 endtask
 
