@@ -813,7 +813,8 @@ followed by the valid data words and then zero fill.
 - If the pool is empty and an entry is free and the function holds fewer
   entries than its limit, the read waits. It completes when its pool becomes
   non-empty, oldest first within a function, or at its deadline, 1,536 cycles
-  after arrival, with whatever the pool holds then (possibly nothing).
+  after arrival, with whatever the pool holds when it is served (possibly
+  nothing).
   Only waiting reads hold entries and count toward the limit. A read served
   at once holds none, and a waiting read frees its entry when its service
   starts.
@@ -842,9 +843,9 @@ flag. A completion with the reset flag has no valid bytes and is never busy.
 It carries the expired flag as well when its deadline passed while it was
 being served. A read of 1 DW is never busy or expired.
 
-Words are delivered in pool order. A word read with a double error is
-dropped, and the read packs the words that remain, so its valid byte count
-can be less than the words it was granted.
+A completion carries its words in pool order. A word read with a double
+error is dropped, and the read packs the words that remain, so its valid
+byte count can be less than the words it was granted.
 
 Entropy path
 ============
@@ -1327,7 +1328,8 @@ Ordering
 - Entropy-window completions and translation requests are not held behind
   posted TLPs.
 - Completions of expired held reads go ahead of every other TLP not yet
-  started.
+  started once completion credits cover them. One that carries words still
+  leaves after the tracker's earlier completions.
 - Register accesses take effect in RX order, so a read returns the value of
   the last earlier write.
 - Completions of different reads of one function may leave in any order.
@@ -1341,7 +1343,8 @@ Where requests meet
    * - case
      - outcome
    * - two held reads of one function waiting
-     - served in arrival order
+     - served in arrival order, except that reads past their deadline, or
+       completed by an FLR, are served in any order among themselves
    * - a held read and a refill of the same pool
      - the read sees the refill only once all 8 words are written
    * - a held read and a ring on one pool
@@ -1453,19 +1456,22 @@ Resets
        ``flr_done`` are low, so no port accepts or offers a transfer. RX
        opens once the requester-ID table is built (see "Beats").
    * - FLR of function f
-     - Requests to f are answered with UR; f's held reads complete with the
-       reset flag; a seed request of f that waits is answered RESET; its
-       ring stops and its unsent ring writes and write-backs
-       are dropped; its translations are cleared; its pool is zeroized; its
-       MSI-X state and registers return to reset values; its memory requests
-       (ring writes, write-backs, messages and translation requests) that
-       the TX arbiter has taken but not started on TX are withdrawn. Then
-       ``flr_done[f]`` rises once every completion of f for a request that
-       arrived before the FLR has been sent, held reads completed with the
-       reset flag included. A window-read completion whose words were taken
-       before the FLR started is one of those and leaves with its words.
-       The UR completions of requests that arrive during the FLR are not
-       waited for. The registers of f keep their reset
+     - Requests to f are answered with UR; f's held reads that have not
+       taken words complete with the reset flag; a seed request of f that
+       waits is answered RESET; its ring stops and its unsent ring writes
+       and write-backs are dropped; its translations are cleared; its pool
+       is zeroized; its MSI-X state and registers return to reset values;
+       its memory requests (ring writes, write-backs, messages and
+       translation requests) that the TX arbiter has taken but not started
+       on TX are withdrawn. Then ``flr_done[f]`` rises once every held read
+       of f that has reached the tracker and every other TLP of f that the
+       TX arbiter has taken have been sent. A held read whose words were
+       taken before the FLR started leaves with its words. Withdrawn
+       requests and the completions of requests that arrive during the FLR
+       are not waited for. A completion or a window read of f still queued
+       in RX decode when the FLR starts, and an invalidate completion of f
+       that the TX arbiter has not yet taken, may leave after
+       ``flr_done[f]``. The registers of f keep their reset
        values until ``flr_req[f]`` falls, so events of f in that time are
        not counted. A VF FLR leaves the VF's POOL_CFG and HRT_CFG, which
        are PF registers.
@@ -1972,8 +1978,8 @@ sent. It leaves out the memory requests of a function with bus mastering off
 or in FLR that have not started, because the arbiter withdraws them, and
 every completion whose descriptor carries the FLR flag. RX decode sets that
 flag when ``ctl_flr_busy`` of the request's function is high as it takes the
-request's last beat, so function control waits for the completions of
-requests that came before an FLR and never for those that arrive during it.
+request's last beat, so function control never waits for the completions
+of requests that arrive during an FLR.
 
 Function control
 ----------------
