@@ -14,11 +14,11 @@ block has gained a seed port for its CTR_DRBG companion, the TX arbiter
 withdraws taken memory requests of a function that loses bus mastering or
 enters FLR, and a translation completion that meets a sweep's clear is
 discarded as stale. Since 1.0.1 an FLR no longer waits for the completions
-of requests that arrive during it, the seed port takes no further request
-of a function while a refusal or a held request's answer waits for the
-port, and the timing sign-off
-charges clock jitter, port drive and load and takes the fast corner from the
-FF library alone. The companion is described below.
+of requests that arrive during it, and the seed port takes no further request
+while the refusal of a judged request waits for the port. A function's seed
+request stays held until the port has taken its answer. The timing sign-off
+now charges clock jitter, port drive and load and takes the fast corner from
+the FF library alone. The companion is described below.
 
 ```
  src_bit/valid[3:0] -> cm_sfe -> cm_cnd -> cm_pool <-> cm_hrt --------------------> cm_txa -> TX
