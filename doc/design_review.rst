@@ -446,8 +446,8 @@ Faults found in the released block, with the tests that showed them.
      - serious
      - RX decode flags the completion of a request taken while its function
        is in FLR, and the TX arbiter leaves flagged completions out of
-       ``txa_ctl_pending``. An FLR waits only for the completions of
-       requests that arrived before it.
+       ``txa_ctl_pending``. An FLR no longer waits for the completions of
+       requests that arrive during it.
      - rec_flr_reads_vf, rec_flr_reads_reg, rec_flr_reads_pf, txa_flr_cpl,
        rxd_smoke
    * - A5

@@ -51,15 +51,12 @@ Targets not met or not measured
 - The 4,000-cycle FLR bound holds with posted and non-posted credits held
   for the function's memory requests, which the TX arbiter withdraws
   (``rec_taken_held`` ends its FLR in 518 cycles with credits held for
-  10,000, and ``rec_msix_early_late`` in at most 2,057). Completions and
-  invalidate completions of the function already taken by the arbiter when
-  the FLR starts are still sent before ``flr_done``, so an FLR that meets
-  one of them waits for completion or posted credits. The completions of
-  requests that arrive during the FLR are sent but not waited for, so
-  traffic to the function does not hold the FLR (``rec_flr_reads_vf``,
-  ``rec_flr_reads_reg`` and ``rec_flr_reads_pf`` end in 518 to 2,058
-  cycles). A register-read completion also waits for
-  the posted TLPs taken before its read, of any function. A dropped ring
+  10,000, and ``rec_msix_early_late`` in at most 2,057). An FLR that
+  meets a completion or invalidate completion of the function already taken
+  by the arbiter waits for the completion or posted credits to send it.
+  Traffic to the function during the FLR does not hold it
+  (``rec_flr_reads_vf``, ``rec_flr_reads_reg`` and ``rec_flr_reads_pf`` end
+  in 518 to 2,058 cycles). A dropped ring
   write of the function queued in the ring engine behind another
   function's TLP does not hold the FLR (``rec_flr_queued_drop_late``), but
   until it leaves the engine the ring takes no new entry.
@@ -94,22 +91,24 @@ Weaknesses
   function, because the tracker completes reads through one ordered path.
 - An HRT_CFG write also applies to up to four reads already queued inside
   the tracker.
-- A window read already queued in RX decode when an FLR starts can reach the
-  tracker after ``flr_done``. It still gets exactly one completion.
-- The TX arbiter counts a function's completions from the cycle it takes
-  their first beat. A register-read completion of a request checked before
-  the FLR that still waits in RX decode's completion queue when the FLR
-  starts, for example behind completions that wait for posted credits, is
-  not yet counted, so it can leave after ``flr_done`` (518 and 6,882 cycles
-  after ``flr_req`` in a directed check with posted credits held).
+- The recovery bench requires every read of the function that arrived 16
+  cycles or more before ``flr_req`` and was still open then to be answered
+  before ``flr_done``. That is stricter than the interface specification,
+  which lets a read still queued in RX decode when the FLR starts be
+  answered later, for example a register read behind completions that wait
+  for posted credits. The recovery tests pass with it, but a test that
+  holds posted credits across an FLR with register reads open could fail
+  on a correct block.
 - Inside a PF FLR the reference model accepts either answer, UR or a normal
   completion, for a request to a VF until ``flr_req[0]`` falls, while the
   block answers a VF normally as soon as its own reset ends. The model
   therefore does not check when each VF's reset ends.
+- The reference model accepts a hold or a refusal for a seed request judged
+  while its function's held answer is on the port, where the interface
+  specification requires a refusal. Only the pool bench's
+  ``pool_seed_held_wait`` checks that refusal.
 - After a one-beat TLP the TX arbiter waits a cycle before granting the same
   port or credit type again.
-- Expired held-read completions have strict priority only once completion
-  credits cover them, so a credit stall delays them like any completion.
 - The source front end's fill stamps compare correctly only while a head
   block waits for fewer than 128 later blocks.
 - Ring entries staged untranslated are discarded, and counted in

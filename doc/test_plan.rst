@@ -57,8 +57,9 @@ arbiter also have small benches that drive their ports directly.
    * - held-read tracker
      - hrt_random, hrt_order, hrt_deadline, hrt_burst, hrt_busy, hrt_flr,
        hrt_reset
-     - one completion per read, oldest first, deadline, 32 reads at once,
-       busy, FLR, expired reads on an empty pool leave by their own lane
+     - one completion per read, oldest first before the deadline, deadline,
+       32 reads at once, busy, FLR, expired reads on an empty pool leave by
+       their own lane
    * - RX decode and function control
      - rxd_smoke, rxd_smoke_rinit
      - every row of the error table, prefixed TLPs alone and back to back
@@ -175,10 +176,12 @@ port (``dv/models/cm_seed_agent.sv``). It sends requests with the generation
 bit flipped each time, as the engine does, and takes every answer beat. The
 reference model judges each request by the rules of "Seeds" in the
 interface specification in the cycle after it is taken, and the answer must
-be one that the rules allow. A request judged while the held request's
-answer is already on the port may be held or refused, and a refusal goes to
-the oldest refused request with its generation bit. The agent checks that an
-OK answer is three beats and any other answer one beat without data, that
+be one that the rules allow. For a request judged while the held request's
+answer is already on the port the model accepts a hold or a refusal, which
+is looser than the rules (the pool bench's ``pool_seed_held_wait`` checks
+that such a request is refused EMPTY). A refusal goes to the oldest refused
+request with its generation bit. The agent checks that an OK answer is three
+beats and any other answer one beat without data, that
 every answer comes within 2,000 cycles of its request while
 ``seed_rsp_ready`` stays high, and that a refusal comes within 16 cycles. It
 writes every OK seed into the delivered-block log, so the Python check
@@ -346,8 +349,9 @@ its models, register access, FLR and drain tasks with the ring, ATS and
 health benches (``dv/tb/common/bench_harness.svh``). Unlike theirs, its FLRs
 keep no fence, so requests of the function may meet either edge. For every
 FLR it checks that ``flr_done`` comes within 4,000 cycles, that every read of
-the function open at ``flr_req`` is answered before ``flr_done`` (empty with
-the reset flag unless its words were taken earlier), that the host receives
+the function that arrived 16 cycles or more before ``flr_req`` and is open
+then is answered before ``flr_done`` (empty with the reset flag unless its
+words were taken earlier), that the host receives
 no posted TLP of the function from the cycle ``flr_done`` is seen, and that
 all 512 words of the function's pool are zero words in that cycle. Requests
 sent during the FLR must get UR, and the first register access after
@@ -453,9 +457,10 @@ sent during the FLR must get UR, and the first register access after
        last (16-DW and 2-DW window reads, FN_ID and FN_LEVEL): ``flr_done``
        within 4,000 cycles, every read answered once, UR with its error
        record from 16 cycles after ``flr_req`` rises until 16 cycles before
-       it falls, and the reads open at ``flr_req`` answered and the VF's pool
-       zero at ``flr_done``. A late ``flr_done`` stops the reads, and the log
-       shows whether it follows. Reads sent together stay two cycles apart on
+       it falls, and the reads open at ``flr_req`` that arrived 16 cycles or
+       more before it answered and the VF's pool zero at ``flr_done``. A late
+       ``flr_done`` stops the reads, and the log shows whether it follows.
+       Reads sent together stay two cycles apart on
        RX, and once in each UR round trip of about 12 cycles no completion
        of the VF is waiting to leave, so an FLR that wrongly waited for the
        UR completions of reads arriving during it would still end on time.
