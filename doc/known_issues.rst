@@ -103,10 +103,10 @@ Weaknesses
   completion, for a request to a VF until ``flr_req[0]`` falls, while the
   block answers a VF normally as soon as its own reset ends. The model
   therefore does not check when each VF's reset ends.
-- The reference model accepts a hold or a refusal for a seed request judged
-  while its function's held answer is on the port, where the interface
-  specification requires a refusal. Only the pool bench's
-  ``pool_seed_held_wait`` checks that refusal.
+- The reference model and the pool checker accept a hold or a refusal for a
+  seed request judged while its function's held answer is on the port,
+  where the interface specification requires a refusal. Only the pool
+  bench's ``pool_seed_held_wait`` checks that refusal.
 - After a one-beat TLP the TX arbiter waits a cycle before granting the same
   port or credit type again.
 - The source front end's fill stamps compare correctly only while a head
