@@ -3,27 +3,17 @@ module prove_M29 (
     input wire rst_n
 );
 
-  wire ports_differ;
-  wire state_differs;
-  wire flr_differs;
+  wire        differs;
+  wire [32:0] gold_flr_done;
+  wire [32:0] gate_flr_done;
 
   // Every other input of the two copies is shared and left free.
-  miter_ports u_ports (
-      .in_clk(clk),
-      .in_rst_n(rst_n),
-      .trigger(ports_differ)
-  );
-
-  miter_state u_state (
-      .in_clk(clk),
-      .in_rst_n(rst_n),
-      .trigger(state_differs)
-  );
-
-  miter_flr u_flr (
-      .in_clk(clk),
-      .in_rst_n(rst_n),
-      .trigger(flr_differs)
+  miter u_miter (
+      .in_clk               (clk),
+      .in_rst_n             (rst_n),
+      .trigger              (differs),
+      .\gold.msix_flr_done  (gold_flr_done),
+      .\gate.msix_flr_done  (gate_flr_done)
   );
 
   reg started = 1'b0;
@@ -38,19 +28,17 @@ module prove_M29 (
   // start in reset.
   always @(*) begin
     if (!started) begin
-      assume (!rst_n && !state_differs);
+      assume (!rst_n && !differs);
     end
   end
 
   // Outputs and every other register agree in every cycle, and the mutated
-  // register from the second cycle out of reset on.
-  always @(posedge clk) begin
-    if (started) begin
-      m29_ports : assert (!ports_differ);
-      m29_state : assert (!state_differs);
-    end
+  // register in every cycle out of reset whose last edge was not in reset.
+  // Reset may come back at any cycle.
+  always @(*) begin
+    m29_ports_state : assert (!differs);
     if (rst_n && rst_n_q) begin
-      m29_flr_done : assert (!flr_differs);
+      m29_flr_done : assert (gold_flr_done == gate_flr_done);
     end
   end
 

@@ -55,7 +55,9 @@ module cm_ctl_msix (
     input  wire         txa_msix_ready,
     output wire         msix_txa_sop,
     output wire         msix_txa_eop,
-    output wire [127:0] msix_txa_data
+    output wire [127:0] msix_txa_data,
+    input  wire         txa_msix_done,
+    input  wire         txa_msix_sent
 );
 
   wire [32:0] msix_flr_done;
@@ -133,7 +135,9 @@ module cm_ctl_msix (
       .txa_msix_ready(txa_msix_ready),
       .msix_txa_sop(msix_txa_sop),
       .msix_txa_eop(msix_txa_eop),
-      .msix_txa_data(msix_txa_data)
+      .msix_txa_data(msix_txa_data),
+      .txa_msix_done(txa_msix_done),
+      .txa_msix_sent(txa_msix_sent)
   );
 
 endmodule
