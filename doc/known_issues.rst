@@ -170,17 +170,6 @@ Weaknesses
   defined, which leaves out the pool SRAM fault of ``top_seed_ded``, so that
   test cannot run on a netlist.
 - Mutants M16 and M25, reset values that no output can observe, are waived.
-  M24, which changes the page of a whole-function sweep that matches on no
-  page bit, was proved equivalent with ``dv/mutants/prove.sh M24``, which
-  takes about 25 minutes and is not repeated in CI.
-- Mutant M29 sets every ``msix_flr_done`` bit at reset. It is proved
-  equivalent at the level of function control and MSI-X together
-  (``dv/mutants/prove.sh M29``) by a check from reset, bounded at 4 cycles,
-  that every output and every other register agree in every cycle and that
-  ``msix_flr_done`` agrees from the second cycle after reset. The mutated
-  line is in the reset branch only, so once every register agrees the two
-  copies stay equal until the next reset, which starts the same check
-  again. That last step is an argument, not a tool run.
 
 CTR_DRBG engine
 ===============

@@ -1698,14 +1698,25 @@ faults. ``make mutants`` applies each row to a copy of the RTL and runs the
 row's tests on that copy, and the row is killed when one of them fails. A
 build error or a wall-clock time-out is no kill. A fault that no port can
 show is proved equivalent to the design with ``dv/mutants/prove.sh``, which
-runs the row's eqy job or SymbiYosys miter and is listed in
+runs the row's SymbiYosys miter in prove mode (a copy of the RTL with and
+without the row, under shared inputs) and is listed in
 ``dv/mutants/proved.txt``, or it is waived with a written reason in
-``dv/mutants/waivers.txt`` (two rows at most).
+``dv/mutants/waivers.txt`` (two rows at most). ``make mutants`` runs the
+proof of every listed row again, and a proof that fails or stays undecided
+leaves its row unproved. A wrapper that joins units for a proof must connect
+every port, or the read fails.
+
+Of the 31 rows of the main design (M01 to M31), 27 are killed, 2 are proved
+equivalent and 2 are waived. M24 changes the page of a whole-function sweep,
+whose mask covers every page bit; its miter of the whole translation cache
+closes by k-induction at depth 1. M29 sets every ``msix_flr_done`` bit at
+reset; its miter joins function control and MSI-X, leaves reset free in
+every cycle, and closes by k-induction at depth 2.
 
 Of the 30 rows of the CTR_DRBG engine (M32 to M61), 24 are killed, 6 are
 proved equivalent and none is waived. M56 is killed by the seed unit bench,
 which checks that the first request of each instance after reset carries
 generation bit 0. M33, M34, M37, M57 and M58 change reset values that are
 never used before the register is first loaded, and M48 adds a key step
-whose output drives nothing. Their proofs take 4 s to 95 s each and are not
-repeated by ``make mutants``.
+whose output drives nothing. Their proofs take 6 s to 92 s each on one
+core (M24 about 93 s and M29 about 200 s).

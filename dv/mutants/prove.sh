@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
-# Proves a surviving mutant equivalent to the design, with eqy for a job in
-# dv/mutants/equiv/<id>.eqy, a SymbiYosys miter for <id>.sby, or both.
-# Usage: dv/mutants/prove.sh ID [JOBS]
+# Proves a surviving mutant equivalent to the design: the SymbiYosys miter
+# dv/mutants/equiv/<id>.sby with its top <id>.v joins a copy of the RTL with
+# and without the mutant. A row with no miter fails.
+# Usage: dv/mutants/prove.sh ID
 set -euo pipefail
 id=$1
-jobs=${2:-4}
 root=$(cd "$(dirname "$0")/../.." && pwd)
+job=$root/dv/mutants/equiv/$id
+[ -f "$job.sby" ] && [ -f "$job.v" ] || { echo "no miter for $id: $job.sby and $job.v"; exit 1; }
 row=$(grep -P "^$id\t" "$root/dv/mutants/mutants.tsv")
 IFS=$'\t' read -r _ _ file line _ _ old new <<<"$row"
 work=$root/build/prove/$id
@@ -21,13 +23,6 @@ if lines[line - 1] != old:
 lines[line - 1] = new
 open(path, "w").write("\n".join(lines))
 PY
-cp "$root"/dv/mutants/equiv/cm_*.sv "$work/"
+cp "$root"/dv/mutants/equiv/cm_*.sv "$job.sby" "$job.v" "$work/"
 cd "$work"
-if [ -f "$root/dv/mutants/equiv/$id.sby" ]; then
-  cp "$root/dv/mutants/equiv/$id.sby" "$root/dv/mutants/equiv/$id.v" "$work/"
-  sby -f "$id.sby"
-fi
-if [ -f "$root/dv/mutants/equiv/$id.eqy" ]; then
-  cp "$root/dv/mutants/equiv/$id.eqy" "$work/job.eqy"
-  eqy -j "$jobs" -f job.eqy
-fi
+sby -f "$id.sby"

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Applies each mutant of the given units to a copy of the tree and runs its test.
+# Applies each mutant of the given units to a copy of the tree and runs its
+# test, or its proof of equivalence.
 # Usage: dv/mutants/run.sh JOBS UNIT...
 #        dv/mutants/run.sh --row ROW_FILE (one row of the table, from ROW_FILE)
 set -u
@@ -43,10 +44,14 @@ run_row() {
     return
   fi
 
-  # Proved equivalent by dv/mutants/prove.sh; the proof takes too long to
-  # repeat in every run, so only the row's line is checked here.
+  # Proved equivalent by dv/mutants/prove.sh, which runs again on every
+  # run; a proof that fails, stays undecided or runs out of time is no proof.
   if grep -q "^$id\b" "$proved" 2>/dev/null; then
-    echo "PROVED   $id $unit $file:$line (equivalent, dv/mutants/prove.sh $id)"
+    if timeout 1800 bash "$root/dv/mutants/prove.sh" "$id" >"$dir/prove.log" 2>&1; then
+      echo "PROVED   $id $unit $file:$line (equivalent, dv/mutants/prove.sh $id)"
+    else
+      echo "UNPROVED $id $unit $file:$line (dv/mutants/prove.sh $id did not pass: $dir/prove.log)"
+    fi
     return
   fi
 
