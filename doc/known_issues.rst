@@ -169,7 +169,6 @@ Weaknesses
 - The gate-level runs compile the top-level bench with ``CM_NETLIST``
   defined, which leaves out the pool SRAM fault of ``top_seed_ded``, so that
   test cannot run on a netlist.
-- Mutants M16 and M25, reset values that no output can observe, are waived.
 
 CTR_DRBG engine
 ===============

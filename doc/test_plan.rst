@@ -1706,12 +1706,14 @@ proof of every listed row again, and a proof that fails or stays undecided
 leaves its row unproved. A wrapper that joins units for a proof must connect
 every port, or the read fails.
 
-Of the 31 rows of the main design (M01 to M31), 27 are killed, 2 are proved
-equivalent and 2 are waived. M24 changes the page of a whole-function sweep,
-whose mask covers every page bit; its miter of the whole translation cache
-closes by k-induction at depth 1. M29 sets every ``msix_flr_done`` bit at
-reset; its miter joins function control and MSI-X, leaves reset free in
-every cycle, and closes by k-induction at depth 2.
+Of the 31 rows of the main design (M01 to M31), 27 are killed, 4 are proved
+equivalent and none is waived. M24 changes the page of a whole-function
+sweep, whose mask covers every page bit; its miter of the whole translation
+cache closes by k-induction at depth 1. M16, M25 and M29 change reset values
+that the first edge out of reset overwrites before any read (``s2_second``
+of the RX decode register-bus stage, ``keep_q`` of the cache lookup, and
+``msix_flr_done``); their miters leave reset free in every cycle and close by
+k-induction at depth 2, M29's on function control and MSI-X joined.
 
 Of the 30 rows of the CTR_DRBG engine (M32 to M61), 24 are killed, 6 are
 proved equivalent and none is waived. M56 is killed by the seed unit bench,
@@ -1719,4 +1721,5 @@ which checks that the first request of each instance after reset carries
 generation bit 0. M33, M34, M37, M57 and M58 change reset values that are
 never used before the register is first loaded, and M48 adds a key step
 whose output drives nothing. Their proofs take 6 s to 92 s each on one
-core (M24 about 93 s and M29 about 200 s).
+core; of the main design's, M16 takes about 2 s, M24 about 93 s, M25 about
+134 s and M29 about 200 s.
