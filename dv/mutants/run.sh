@@ -21,9 +21,50 @@ lines[line - 1] = new
 open(path, "w").write("\n".join(lines))
 '
 
+# Judges the log of the test that stopped: prints KILLED, NOBUILD or NOCHECK
+# and the line that shows why. A kill needs a failed check, which is an
+# ERROR: or FATAL: line of the simulator ($error, $fatal, an assertion or the
+# watchdog, in the form Icarus Verilog prints them), or a post-run check
+# script that exits with 1 and no traceback. An error line that names the
+# mutated file before the run prints anything means the copy does not build.
+judge_py='
+import os, re, sys
+log, test, copy, post_line, mutated = sys.argv[1:]
+lines = open(log, errors="replace").read().replace(copy + "/", "").splitlines()
+stop = re.compile(r"\[Makefile:(\d+): test-" + re.escape(test) + r"\] (.*)")
+stops = [m for m in map(stop.search, lines) if m]
+
+# Output of the recipe line that failed, the last one make echoed
+starts = [i for i, l in enumerate(lines) if l.startswith(f"cd build/{test} && ")]
+first = starts[-1] + 1 if starts else 0
+step = [l for l in lines[first:] if not l.startswith("make")]
+last = step[-1] if step else "no output"
+
+def verdict(word, line):
+    print(word, line[:180])
+    sys.exit()
+
+if not stops:
+    verdict("NOCHECK", last)
+if stops[-1].group(1) == post_line:
+    if stops[-1].group(2) == "Error 1" and not any(l.startswith("Traceback") for l in step):
+        verdict("KILLED", next((l for l in step if "fail" in l.lower()), last))
+    verdict("NOCHECK", last)
+ran = False
+for line in step:
+    if re.match(r"(ERROR|FATAL): ", line):
+        verdict("KILLED", line)
+    error = re.match(r"(\S+):\d+: error: ", line)
+    if error and not ran and os.path.normpath(error.group(1)) == mutated:
+        verdict("NOBUILD", line)
+    ran = ran or not re.match(r"\S+: (note|warning): |\s|$", line)
+verdict("NOCHECK", last)
+'
+
 run_row() {
   IFS=$'\t' read -r id unit file line class test old new <<<"$1"
   local dir=$work/$id
+  rm -rf "$dir"
   mkdir -p "$dir"
   cp -r "$root/rtl" "$root/dv" "$root/include" "$root/tools" "$root/Makefile" "$dir/"
   rm -rf "$dir/dv/mutants"
@@ -55,9 +96,20 @@ run_row() {
     return
   fi
 
-  local rc=0
+  # Every test must exist in the copy's Makefile
+  local known=" $(make -s -C "$dir" --no-print-directory list-tests) "
   for t in ${test//+/ }; do
-    timeout 900 make -C "$dir" --no-print-directory "test-$t" >>"$dir/test.log" 2>&1 || { rc=$?; break; }
+    if [[ $known != *" $t "* ]]; then
+      echo "NOTEST   $id $unit $file:$line (no test $t)"
+      return
+    fi
+  done
+
+  local rc=0 failed
+  for t in ${test//+/ }; do
+    timeout 900 make -C "$dir" --no-print-directory "test-$t" >"$dir/$t.log" 2>&1 || rc=$?
+    cat "$dir/$t.log" >>"$dir/test.log"
+    [ "$rc" -eq 0 ] || { failed=$t; break; }
   done
   if [ "$rc" -eq 0 ]; then
     if grep -q "^$id\b" "$waivers" 2>/dev/null; then
@@ -65,13 +117,23 @@ run_row() {
     else
       echo "SURVIVED $id $unit $file:$line ($test)"
     fi
-  else
-    if [ "$rc" -eq 124 ]; then
-      echo "TIMEOUT  $id $unit $file:$line ($test; a wall-clock time-out is no kill)"
-    else
-      echo "KILLED   $id $unit $file:$line ($test)"
-    fi
+    return
   fi
+  if [ "$rc" -eq 124 ]; then
+    echo "TIMEOUT  $id $unit $file:$line ($failed; a wall-clock time-out is no kill)"
+    return
+  fi
+
+  # A kill needs a failed check in the log of the test that stopped
+  local post_line verdict why
+  # The recipe line of test-% that runs the post-run check
+  post_line=$(grep -nF '$($*.post)' "$dir/Makefile" | cut -d: -f1)
+  read -r verdict why < <(python3 -c "$judge_py" "$dir/$failed.log" "$failed" "$dir" "$post_line" "$file")
+  case $verdict in
+    KILLED) echo "KILLED   $id $unit $file:$line ($failed: $why)" ;;
+    NOBUILD) echo "NOBUILD  $id $unit $file:$line ($failed does not build in the simulator, row leaves the table: $why)" ;;
+    *) echo "NOCHECK  $id $unit $file:$line ($failed stopped without a failed check: $why)" ;;
+  esac
 }
 
 # ONE ROW
