@@ -1695,8 +1695,13 @@ Mutants
 
 The mutant table (``dv/mutants/mutants.tsv``) lists deliberate one-line
 faults. ``make mutants`` applies each row to a copy of the RTL and runs the
-row's tests on that copy, and the row is killed when one of them fails. A
-build error or a wall-clock time-out is no kill. A fault that no port can
+row's tests on that copy. The row is killed only when the log of the test
+that stopped shows a failed check, which is an error or fatal report of the
+bench, its models or its checkers, a failed assertion, the cycle watchdog, or
+a post-run check script that exits with status 1. A build error of the copy,
+a crash or runtime error, a missing file or test, a tool error and a
+wall-clock time-out are no kill, and the runner reports such a row as not
+killed. A fault that no port can
 show is proved equivalent to the design with ``dv/mutants/prove.sh``, which
 runs the row's SymbiYosys miter in prove mode (a copy of the RTL with and
 without the row, under shared inputs) and is listed in
