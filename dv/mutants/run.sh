@@ -21,15 +21,17 @@ lines[line - 1] = new
 open(path, "w").write("\n".join(lines))
 '
 
+# The simulator's forms of a failed check and of a compile error
+. "$root/tools/sim_report.sh"
+
 # Judges the log of the test that stopped: prints KILLED, NOBUILD or NOCHECK
-# and the line that shows why. A kill needs a failed check, which is an
-# ERROR: or FATAL: line of the simulator ($error, $fatal, an assertion or the
-# watchdog, in the form Icarus Verilog prints them), or a post-run check
-# script that exits with 1 and no traceback. An error line that names the
-# mutated file before the run prints anything means the copy does not build.
+# and the line that shows why. A kill needs a failed check of the simulator
+# ($error, $fatal, an assertion or the watchdog), or a post-run check script
+# that exits with 1 and no traceback. A compile error that names the mutated
+# file before the run prints anything means the copy does not build.
 judge_py='
 import os, re, sys
-log, test, copy, post_line, mutated = sys.argv[1:]
+log, test, copy, post_line, mutated, check_failed, build_error, build_note = sys.argv[1:]
 lines = open(log, errors="replace").read().replace(copy + "/", "").splitlines()
 stop = re.compile(r"\[Makefile:(\d+): test-" + re.escape(test) + r"\] (.*)")
 stops = [m for m in map(stop.search, lines) if m]
@@ -52,12 +54,12 @@ if stops[-1].group(1) == post_line:
     verdict("NOCHECK", last)
 ran = False
 for line in step:
-    if re.match(r"(ERROR|FATAL): ", line):
+    if re.match(check_failed, line):
         verdict("KILLED", line)
-    error = re.match(r"(\S+):\d+: error: ", line)
+    error = re.match(build_error, line)
     if error and not ran and os.path.normpath(error.group(1)) == mutated:
         verdict("NOBUILD", line)
-    ran = ran or not re.match(r"\S+: (note|warning): |\s|$", line)
+    ran = ran or not re.match(build_note + r"|\s|$", line)
 verdict("NOCHECK", last)
 '
 
@@ -128,7 +130,8 @@ run_row() {
   local post_line verdict why
   # The recipe line of test-% that runs the post-run check
   post_line=$(grep -nF '$($*.post)' "$dir/Makefile" | cut -d: -f1)
-  read -r verdict why < <(python3 -c "$judge_py" "$dir/$failed.log" "$failed" "$dir" "$post_line" "$file")
+  read -r verdict why < <(python3 -c "$judge_py" "$dir/$failed.log" "$failed" "$dir" "$post_line" "$file" \
+    "$SIM_CHECK_FAILED" "$SIM_BUILD_ERROR" "$SIM_BUILD_NOTE")
   case $verdict in
     KILLED) echo "KILLED   $id $unit $file:$line ($failed: $why)" ;;
     NOBUILD) echo "NOBUILD  $id $unit $file:$line ($failed does not build in the simulator, row leaves the table: $why)" ;;
