@@ -1728,3 +1728,88 @@ never used before the register is first loaded, and M48 adds a key step
 whose output drives nothing. Their proofs take 6 s to 92 s each on one
 core; of the main design's, M16 takes about 2 s, M24 about 93 s, M25 about
 134 s and M29 about 200 s.
+
+A passing proof can still be hollow, for example through an assumption that
+rules out the traces that matter or an assertion on the wrong signal. Every
+proved row therefore has a control (``dv/mutants/equiv/<id>.control``), one
+more line edit of the copy with the mutant that an output or a compared
+register can show. ``dv/mutants/prove.sh ID --control`` runs the row's miter
+with both edits and passes only when SymbiYosys does not (FAIL or UNKNOWN)
+and the assertion named at the start of the control's comment line is among
+the failed ones. Most controls write the mutant's value into the assignment
+that the proof relies on to overwrite it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - control
+     - failed assertion
+     - result
+     - time
+   * - M16
+     - every access the stage takes sets ``s2_second``
+     - ``m16_second`` and ``m16_ports_state``
+     - UNKNOWN, induction
+     - 3 s
+   * - M24
+     - a sweep clears with an empty mask, so it matches the mutant's page
+       exactly
+     - ``m24_ports_state``
+     - UNKNOWN, induction
+     - 28 s
+   * - M25
+     - ``keep_q`` marks every entry kept in every cycle out of reset
+     - ``m25_keep``
+     - UNKNOWN, induction
+     - 43 s
+   * - M29
+     - ``msix_flr_done`` is set in every cycle out of reset
+     - ``m29_flr_done``
+     - UNKNOWN, induction
+     - 45 s
+   * - M33
+     - every pick sets ``need_state_q``
+     - ``m33_need_state`` and ``m33_ports_state``
+     - UNKNOWN, induction
+     - 6 s
+   * - M34
+     - every pick sets ``state_done_q``
+     - ``m34_state_done``
+     - UNKNOWN, induction
+     - 6 s
+   * - M37
+     - the output stage loads all ones in place of the item's instance
+     - ``m37_item_instance``
+     - UNKNOWN, induction
+     - 51 s
+   * - M48
+     - the last round mixes columns as well
+     - ``m48_block``
+     - FAIL at step 16
+     - 226 s
+   * - M57
+     - every registered beat takes status all ones
+     - ``m57_beat_status``
+     - UNKNOWN, induction
+     - 10 s
+   * - M58
+     - every registered beat takes data all ones
+     - ``m58_beat_data``
+     - UNKNOWN, induction
+     - 10 s
+
+The k-induction controls fail in the induction step, because their faults
+lie deeper than the base case, which covers only the first one or two
+cycles. They show that each assertion is connected and can fail from a state
+that meets the assumptions, but not that a trace from reset reaches the
+fault. The M48 control fails on a trace from reset. Note that the start
+assumption of the k-induction miters also holds the outputs alike in the
+reset cycle, so a fault that shows on a port during reset makes the
+assumptions unsatisfiable, which SymbiYosys reports as an error.
+
+The times are wall-clock times of one run on one core of a loaded machine.
+The ten controls use about 7 to 8 minutes of CPU time together (6.8, 7.1 and
+7.7 minutes in three runs, M16 and M25 taken from one run), of which 217 s
+to 262 s go to M48, mostly to building the bit-level model of the AES
+pipeline. The controls are run by hand and are not part of ``make mutants``.
