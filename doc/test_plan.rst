@@ -1812,4 +1812,5 @@ The times are wall-clock times of one run on one core of a loaded machine.
 The ten controls use about 7 to 8 minutes of CPU time together (6.8, 7.1 and
 7.7 minutes in three runs, M16 and M25 taken from one run), of which 217 s
 to 262 s go to M48, mostly to building the bit-level model of the AES
-pipeline. The controls are run by hand and are not part of ``make mutants``.
+pipeline. ``make mutants`` runs the control of every proved row after its
+proof, and a control that is not caught leaves the row unproved.

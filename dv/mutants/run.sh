@@ -89,11 +89,15 @@ run_row() {
 
   # Proved equivalent by dv/mutants/prove.sh, which runs again on every
   # run; a proof that fails, stays undecided or runs out of time is no proof.
+  # The control then runs the same miter with a fault planted beside the
+  # mutant, and a control that is not caught leaves the proof without weight.
   if grep -q "^$id\b" "$proved" 2>/dev/null; then
-    if timeout 1800 bash "$root/dv/mutants/prove.sh" "$id" >"$dir/prove.log" 2>&1; then
-      echo "PROVED   $id $unit $file:$line (equivalent, dv/mutants/prove.sh $id)"
-    else
+    if ! timeout 1800 bash "$root/dv/mutants/prove.sh" "$id" >"$dir/prove.log" 2>&1; then
       echo "UNPROVED $id $unit $file:$line (dv/mutants/prove.sh $id did not pass: $dir/prove.log)"
+    elif ! timeout 1800 bash "$root/dv/mutants/prove.sh" "$id" --control >"$dir/control.log" 2>&1; then
+      echo "UNPROVED $id $unit $file:$line (the control of the proof was not caught, so it could not fail: $dir/control.log)"
+    else
+      echo "PROVED   $id $unit $file:$line (equivalent, dv/mutants/prove.sh $id, control caught)"
     fi
     return
   fi

@@ -187,7 +187,8 @@ make ci
 It runs `make lint` (Verilator `-Wall`, slang and Verible formatting on
 both top levels), `make elab` (the synthesis tool's structural check of
 both), `make mutants` (all 61 rows of `dv/mutants/mutants.tsv`, each row's
-tests, or its equivalence proof for a row listed as proved),
+tests, or for a row listed as proved its equivalence proof and a planted
+control that the proof must catch),
 `make test` (every unit, top-level and integration test, with assertions
 on), `make formal` (the SymbiYosys proofs) and `make coverage` (every test
 again under Verilator, with line, branch and cover-point coverage of the
