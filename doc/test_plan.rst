@@ -1709,7 +1709,12 @@ without the row, under shared inputs) and is listed in
 ``dv/mutants/waivers.txt`` (two rows at most). ``make mutants`` runs the
 proof of every listed row again, and a proof that fails or stays undecided
 leaves its row unproved. A wrapper that joins units for a proof must connect
-every port, or the read fails.
+every port, or the read fails. The miters of M16, M25 and M29 share one top
+(``prove_reset.v``: the mutated register agrees in every cycle out of reset
+whose last edge was not in reset), those of M33, M34, M57 and M58 another
+(``prove_guarded.v``: it agrees whenever a condition of the design holds),
+each with the assertions ``ports_state`` and ``mutated``; M24, M37 and M48
+have tops of their own.
 
 Of the 31 rows of the main design (M01 to M31), 27 are killed, 4 are proved
 equivalent and none is waived. M24 changes the page of a whole-function
@@ -1749,7 +1754,7 @@ that the proof relies on to overwrite it.
      - time
    * - M16
      - every access the stage takes sets ``s2_second``
-     - ``m16_second`` and ``m16_ports_state``
+     - ``mutated`` and ``ports_state``
      - UNKNOWN, induction
      - 3 s
    * - M24
@@ -1760,22 +1765,22 @@ that the proof relies on to overwrite it.
      - 28 s
    * - M25
      - ``keep_q`` marks every entry kept in every cycle out of reset
-     - ``m25_keep``
+     - ``mutated``
      - UNKNOWN, induction
      - 43 s
    * - M29
      - ``msix_flr_done`` is set in every cycle out of reset
-     - ``m29_flr_done``
+     - ``mutated``
      - UNKNOWN, induction
      - 45 s
    * - M33
      - every pick sets ``need_state_q``
-     - ``m33_need_state`` and ``m33_ports_state``
+     - ``mutated`` and ``ports_state``
      - UNKNOWN, induction
      - 6 s
    * - M34
      - every pick sets ``state_done_q``
-     - ``m34_state_done``
+     - ``mutated``
      - UNKNOWN, induction
      - 6 s
    * - M37
@@ -1790,12 +1795,12 @@ that the proof relies on to overwrite it.
      - 226 s
    * - M57
      - every registered beat takes status all ones
-     - ``m57_beat_status``
+     - ``mutated``
      - UNKNOWN, induction
      - 10 s
    * - M58
      - every registered beat takes data all ones
-     - ``m58_beat_data``
+     - ``mutated``
      - UNKNOWN, induction
      - 10 s
 

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Proves a surviving mutant equivalent to the design: the SymbiYosys miter
-# dv/mutants/equiv/<id>.sby with its top <id>.v joins a copy of the RTL with
-# and without the mutant. A row with no miter fails.
+# dv/mutants/equiv/<id>.sby joins a copy of the RTL with and without the
+# mutant under a top of its own (<id>.v) or one shared by its kind of proof
+# (prove_*.v). A row with no miter fails.
 # With --control, the same miter runs with the planted fault of
 # dv/mutants/equiv/<id>.control on top of the mutant. It must not pass, and
 # the assertion that opens the comment line of that file must fail.
@@ -12,7 +13,7 @@ control=${2-}
 [ -z "$control" ] || [ "$control" = --control ] || { echo "usage: $0 ID [--control]"; exit 1; }
 root=$(cd "$(dirname "$0")/../.." && pwd)
 job=$root/dv/mutants/equiv/$id
-[ -f "$job.sby" ] && [ -f "$job.v" ] || { echo "no miter for $id: $job.sby and $job.v"; exit 1; }
+[ -f "$job.sby" ] || { echo "no miter for $id: $job.sby"; exit 1; }
 row=$(grep -P "^$id\t" "$root/dv/mutants/mutants.tsv")
 IFS=$'\t' read -r _ _ file line _ _ old new <<<"$row"
 work=$root/build/prove/$id
@@ -35,7 +36,7 @@ rm -rf "$work" && mkdir -p "$work"
 cp -r "$root/rtl" "$work/gold"
 cp -r "$root/rtl" "$work/gate"
 apply "$work/gate/${file#rtl/}" "$line" "$old" "$new"
-cp "$root"/dv/mutants/equiv/cm_*.sv "$job.sby" "$job.v" "$work/"
+cp "$root"/dv/mutants/equiv/*.v "$root"/dv/mutants/equiv/cm_*.sv "$job.sby" "$work/"
 cd "$work"
 
 if [ "$control" != --control ]; then

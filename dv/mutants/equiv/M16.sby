@@ -21,12 +21,20 @@ design -copy-from gate -as gate gate
 expose -dff -shared gold/* gate/* %u w:s2_second %d
 miter -equiv -flatten -make_outputs gold gate miter
 expose miter/w:gold.s2_second miter/w:gate.s2_second
-read_verilog -formal M16.v
-prep -top prove_M16
+# The top checks the mutated register in every cycle out of reset whose last
+# edge was not in reset; rb_addr, rb_wdata and rb_be are outputs and agree in
+# every cycle.
+cd miter
+rename gold.s2_second mutated_gold
+rename gate.s2_second mutated_gate
+cd
+read_verilog -formal prove_reset.v
+chparam -set W 1 prove_reset
+prep -top prove_reset
 flatten
 setundef -anyseq
 
 [files]
 gold
 gate
-M16.v
+prove_reset.v

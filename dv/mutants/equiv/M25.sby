@@ -31,12 +31,19 @@ design -copy-from gate -as gate gate
 expose -dff -shared gold/* gate/* %u w:keep_q %d
 miter -equiv -flatten -make_outputs gold gate miter
 expose miter/w:gold.keep_q miter/w:gate.keep_q
-read_verilog -formal M25.v
-prep -top prove_M25
+# The top checks the mutated register in every cycle out of reset whose last
+# edge was not in reset; victim_q is compared in every cycle.
+cd miter
+rename gold.keep_q mutated_gold
+rename gate.keep_q mutated_gate
+cd
+read_verilog -formal prove_reset.v
+chparam -set W 64 prove_reset
+prep -top prove_reset
 flatten
 setundef -anyseq
 
 [files]
 gold
 gate
-M25.v
+prove_reset.v

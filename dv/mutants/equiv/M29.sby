@@ -34,8 +34,15 @@ design -copy-from gate -as gate gate
 expose -dff -shared gold/* gate/* %u w:*msix_flr_done %d
 miter -equiv -flatten -make_outputs gold gate miter
 expose miter/w:gold.msix_flr_done miter/w:gate.msix_flr_done
-read_verilog -formal M29.v
-prep -top prove_M29
+# The top checks the mutated register in every cycle out of reset whose last
+# edge was not in reset.
+cd miter
+rename gold.msix_flr_done mutated_gold
+rename gate.msix_flr_done mutated_gate
+cd
+read_verilog -formal prove_reset.v
+chparam -set W 33 prove_reset
+prep -top prove_reset
 flatten
 setundef -anyseq
 
@@ -43,4 +50,4 @@ setundef -anyseq
 gold
 gate
 cm_ctl_msix.sv
-M29.v
+prove_reset.v

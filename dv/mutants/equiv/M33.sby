@@ -21,12 +21,19 @@ design -copy-from gate -as gate gate
 expose -dff -shared gold/* gate/* %u w:need_state_q %d
 miter -equiv -flatten -make_outputs gold gate miter
 expose miter/w:gold.need_state_q miter/w:gate.need_state_q
-read_verilog -formal M33.v
-prep -top prove_M33
+# The top checks the mutated register whenever a load is in progress (busy).
+cd miter
+rename gold.need_state_q mutated_gold
+rename gate.need_state_q mutated_gate
+rename gold_busy guard
+cd
+read_verilog -formal prove_guarded.v
+chparam -set W 1 prove_guarded
+prep -top prove_guarded
 flatten
 setundef -anyseq
 
 [files]
 gold
 gate
-M33.v
+prove_guarded.v

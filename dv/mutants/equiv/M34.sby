@@ -21,12 +21,19 @@ design -copy-from gate -as gate gate
 expose -dff -shared gold/* gate/* %u w:state_done_q %d
 miter -equiv -flatten -make_outputs gold gate miter
 expose miter/w:gold.state_done_q miter/w:gate.state_done_q
-read_verilog -formal M34.v
-prep -top prove_M34
+# The top checks the mutated register whenever a load is in progress (busy).
+cd miter
+rename gold.state_done_q mutated_gold
+rename gate.state_done_q mutated_gate
+rename gold_busy guard
+cd
+read_verilog -formal prove_guarded.v
+chparam -set W 1 prove_guarded
+prep -top prove_guarded
 flatten
 setundef -anyseq
 
 [files]
 gold
 gate
-M34.v
+prove_guarded.v

@@ -25,12 +25,19 @@ design -copy-from gate -as gate gate
 expose -dff -shared gold/* gate/* %u w:beat_data_s1 %d
 miter -equiv -flatten -make_outputs gold gate miter
 expose miter/w:gold.beat_data_s1 miter/w:gate.beat_data_s1
-read_verilog -formal M58.v
-prep -top prove_M58
+# The top checks the mutated register whenever the registered beat is valid.
+cd miter
+rename gold.beat_data_s1 mutated_gold
+rename gate.beat_data_s1 mutated_gate
+rename gold_beat_valid_s1 guard
+cd
+read_verilog -formal prove_guarded.v
+chparam -set W 128 prove_guarded
+prep -top prove_guarded
 flatten
 setundef -anyseq
 
 [files]
 gold
 gate
-M58.v
+prove_guarded.v
