@@ -21,15 +21,7 @@ work=$root/build/prove/$id
 
 # Replace line LINE of FILE, which must read OLD, by NEW
 apply() {
-  python3 - "$@" <<'PY'
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if lines[line - 1] != old:
-    sys.exit("edit does not match its line")
-lines[line - 1] = new
-open(path, "w").write("\n".join(lines))
-PY
+  python3 "$root/dv/mutants/edit_line.py" "$@" || { echo "edit does not match its line: $1:$2"; exit 1; }
 }
 
 rm -rf "$work" && mkdir -p "$work"

@@ -10,17 +10,6 @@ waivers=$root/dv/mutants/waivers.txt
 proved=$root/dv/mutants/proved.txt
 work=$root/build/mutants
 
-# Replace line LINE of FILE, which must read OLD, by NEW
-apply_py='
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if lines[line - 1] != old:
-    sys.exit(1)
-lines[line - 1] = new
-open(path, "w").write("\n".join(lines))
-'
-
 # The simulator's forms of a failed check and of a compile error
 . "$root/tools/sim_report.sh"
 
@@ -72,7 +61,7 @@ run_row() {
   rm -rf "$dir/dv/mutants"
 
   # Apply on the exact line, or report the row as stale
-  if ! python3 -c "$apply_py" "$dir/$file" "$line" "$old" "$new"; then
+  if ! python3 "$root/dv/mutants/edit_line.py" "$dir/$file" "$line" "$old" "$new"; then
     echo "STALE    $id $unit $file:$line (line changed; row leaves the table)"
     return
   fi
