@@ -16,3 +16,9 @@ VL_BIG_OBJS := $(VL_BIG_SRCS) $(if $(VL_BIG_SRCS),$(shell grep -l -F \
   $(foreach f,$(VL_BIG_SRCS),-e '#include "$(f)"') *.cpp))
 $(VL_BIG_OBJS:.cpp=.o): OPT_FAST := -O0
 $(VL_BIG_OBJS:.cpp=.o): VK_PCH_I_FAST := -include $(VM_PREFIX)__pch.h
+
+# Neither the model nor Verilator's runtime throws. Without exception
+# handling the compiler needs about a quarter less time for these files,
+# most of which went into the cleanups of the long coroutine.
+$(VL_BIG_OBJS:.cpp=.o): CXXFLAGS += -fno-exceptions
+
