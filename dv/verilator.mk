@@ -10,6 +10,9 @@ VL_CXX_OPT := -O1
 VL_BIG_LINES := 10000
 VL_TIMEOUT := 3600
 
+# Compiler cache of the build folder, where ccache is installed
+VL_CCACHE := $(if $(shell command -v ccache),$(BUILD)/vl-ccache)
+
 # Clear to skip the post checks of the tests where only the counts are wanted
 VL_POST ?= yes
 
@@ -49,7 +52,7 @@ $(BUILD)/vl-$(1)/V$(vl_top.$(1)).mk: $(VL_SOURCES) $(ROOT)/dv/verilator.mk
 $(BUILD)/vl-$(1)/Vbench: $(BUILD)/vl-$(1)/V$(vl_top.$(1)).mk $(ROOT)/dv/coverage/vl_objs.mk
 	@start=$$$$(date +%s); if $(MAKE) --no-print-directory -C $(BUILD)/vl-$(1) -f V$(vl_top.$(1)).mk \
 	  -f $(ROOT)/dv/coverage/vl_objs.mk Vbench VL_CXX_OPT=$(VL_CXX_OPT) VL_BIG_LINES=$(VL_BIG_LINES) \
-	  >>$(BUILD)/vl-$(1).log 2>&1; then times >>$(BUILD)/vl-$(1).log; \
+	  VL_CCACHE=$(VL_CCACHE) >>$(BUILD)/vl-$(1).log 2>&1; then times >>$(BUILD)/vl-$(1).log; \
 	  echo "BUILT $(1), compiled in $$$$(($$$$(date +%s) - start)) s"; \
 	else tail -n 20 $(BUILD)/vl-$(1).log; echo "BROKEN $(1) (log: $(BUILD)/vl-$(1).log)"; exit 1; fi
 endef

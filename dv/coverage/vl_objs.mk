@@ -22,3 +22,6 @@ $(VL_BIG_OBJS:.cpp=.o): VK_PCH_I_FAST := -include $(VM_PREFIX)__pch.h
 # most of which went into the cleanups of the long coroutine.
 $(VL_BIG_OBJS:.cpp=.o): CXXFLAGS += -fno-exceptions
 
+# Verilator's runtime and the fatal handler compile the same way in every
+# bench, so the caller's compiler cache builds them once a run
+$(VK_GLOBAL_OBJS) $(VK_USER_OBJS): OBJCACHE := $(if $(VL_CCACHE),CCACHE_DIR=$(VL_CCACHE) ccache)
