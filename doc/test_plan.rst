@@ -851,8 +851,13 @@ sequence of a top-level bench, with its tasks inlined, becomes one C++
 coroutine of 25,000 to 100,000 lines. Output splitting cannot divide it, and
 the compiler needs many minutes for it at any optimisation level, so a file
 holding a coroutine longer than 10,000 lines compiles at ``-O0``, as does a
-group that includes such a file. The rest of the model compiles at ``-O1``,
-because a test runs more than twice as long at ``-O0`` (``ats_basic``).
+group that includes such a file. Nothing in the model or Verilator's runtime
+throws, so these files compile without exception handling, which takes about
+a quarter off their compile time. The rest of the model compiles at ``-O1``,
+because a test runs more than twice as long at ``-O0`` (``ats_basic``). At
+``-O2`` the recovery bench took about twice the CPU time to compile and ran no
+faster. Verilator's runtime compiles the same way in every bench, so it is
+compiled once a run through ccache in ``build/vl-ccache``.
 Each test runs under a one-hour limit, and the longest runs start first.
 
 Seven tests run shorter in the coverage run than in ``make test``.
