@@ -66,14 +66,16 @@ Targets not met or not measured
   block in so short a window even without the FLR. In the PF FLR run seven
   VFs lost their only block of that short window.
 
-- ``make ci`` on a clean clone took 5,534 s (92 minutes) restricted to 2 of
-  the 8 cores, against an aim of 60 minutes on two cores. The coverage
-  step is the longest: its Verilator builds run beside the other steps for
-  about the first 50 minutes, and its 225 runs take the rest (the longest
-  are ``rec_flr_share`` and ``rec_flr_share_pf`` at about 490 s each and
-  ``ats_dr10`` at 434 s, which have no shorter form for the coverage run).
-  The simulator's 233 tests had all finished about 45 minutes into the
-  run.
+- ``make ci`` on a clean clone took 4,681 s (78 minutes) restricted to 2 of
+  the 8 cores with taskset, on a machine where other jobs ran on the other
+  six, against an aim of 60 minutes on two cores. The coverage step is the
+  longest: its Verilator builds run beside the other steps for about the
+  first 42 minutes, and its 225 runs take the rest (the longest are
+  ``rec_flr_share`` at 484 s, ``rec_flr_share_pf`` at 465 s and ``ats_dr10``
+  at 398 s, which have no shorter form for the coverage run). The coverage
+  step used 6,497 s of CPU time, about 4,000 s of it in the runs and 2,500 s
+  in the builds. The simulator's 233 tests had all finished about 34 minutes
+  into the run.
 
 Weaknesses
 ==========

@@ -113,7 +113,7 @@ the release steps.
 | formal proofs | 11 proofs in CI, 9 full (FIFO order, posted merge, arbiter fairness, pool takes, error queue, invalidation drain, one block 0 per source, and the engine's response unit and seed fetch) and 2 bounded (read ordering at 15 cycles, held-read identity at 9); the cache clear proof, bounded at 16 cycles, runs outside CI; each fails on its planted fault | `make formal`, `make formal-atc_clear`, `make formal-faults` |
 | line and branch coverage of the RTL of both top levels, every test under Verilator | 99.7% of lines (5,212 of 5,230), 99.0% of branches (2,232 of 2,255), 46 of 46 cover points hit; the 8 tests of the sequencer bench are left out because that bench stops under Verilator (see the known issues), every other test passes there | `make coverage` |
 | mutants, deliberate one-line faults | 61 rows over every unit of both top levels: 51 killed, 8 proved equivalent (M24, M29, M33, M34, M37, M48, M57, M58), 2 waived (M16, M25) | `make mutants` |
-| whole `make ci` on a clean clone | 1,332 s on all 8 cores; 5,534 s restricted to 2 of the 8 cores, against an aim of 60 minutes on 2 cores (see the known issues), 5,520 s of it in the coverage step | `make ci` |
+| whole `make ci` on a clean clone | 4,681 s restricted to 2 of the 8 cores, against an aim of 60 minutes on 2 cores (see the known issues), 4,676 s of it in the coverage step; 1,332 s on all 8 cores, measured before the build changes of the two-core run | `make ci` |
 | whole design at the slow corner, 480 MHz, with the constraints' clock uncertainty, port drive and load | met with no negative slack (337,050 cells, 82,908 um^2), synthesis aimed at 92% of the period; worst slack per unit from 43.1 ps (`cm_ctl`) to 392.1 ps (`cm_pool`), layout estimate 178 ps to spare | `make synth` |
 | unit netlists equal to their RTL | the six units changed since 1.0.1 proved again (`cm_rxd`, `cm_txa`, `cm_pool`, `cm_atc`, `cm_dma`, `cm_hrt`, the largest with 77,129 cells in 56 s); `cm_ctl`, `cm_cnd`, `cm_sfe` and `cm_msix` as proved before, and every routed netlist below | `make equiv-unit UNIT=<unit>` |
 | layout, unit by unit, WC and BC corners, 40 ps setup and 20 ps hold uncertainty, BC timed from the FF library alone | 10 of 10 units routed with no DRC error and no negative slack; worst setup slack 5.0 ps (`cm_dma`, WC), worst hold slack 4.5 ps (`cm_cnd`, BC); every routed netlist equal to its RTL | `make pnr-unit UNIT=<unit>` for each unit (as `make pnr` runs them), `make equiv-routed-unit UNIT=<unit>` |
