@@ -16,3 +16,12 @@ VL_BIG_OBJS := $(VL_BIG_SRCS) $(if $(VL_BIG_SRCS),$(shell grep -l -F \
   $(foreach f,$(VL_BIG_SRCS),-e '#include "$(f)"') *.cpp))
 $(VL_BIG_OBJS:.cpp=.o): OPT_FAST := -O0
 $(VL_BIG_OBJS:.cpp=.o): VK_PCH_I_FAST := -include $(VM_PREFIX)__pch.h
+
+# Neither the model nor Verilator's runtime throws. Without exception
+# handling the compiler needs about a quarter less time for these files,
+# most of which went into the cleanups of the long coroutine.
+$(VL_BIG_OBJS:.cpp=.o): CXXFLAGS += -fno-exceptions
+
+# Verilator's runtime and the fatal handler compile the same way in every
+# bench, so the caller's compiler cache builds them once a run
+$(VK_GLOBAL_OBJS) $(VK_USER_OBJS): OBJCACHE := $(if $(VL_CCACHE),CCACHE_DIR=$(VL_CCACHE) ccache)
