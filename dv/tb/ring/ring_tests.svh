@@ -155,6 +155,16 @@ task automatic test_ring_shutdown();
   // clears the enable as it would after reading the status
   for (int f = 2; f <= 5; f++) if (f != 3) ring[f].disable_ring();
 
+  // After a disable bit 0 reads clear and the cause stays, also when the
+  // enable is cleared again or was never set
+  expect_status(2, CM_CAUSE_DOORBELL, "disabled after a doorbell shutdown");
+  expect_status(4, CM_CAUSE_BASE, "disabled after a base shutdown");
+  write_reg(4, CM_RING_CTRL, 32'h0);
+  write_reg(3, CM_RING_CTRL, 32'h0);
+  expect_status(4, CM_CAUSE_BASE, "enable cleared twice");
+  expect_status(3, CM_CAUSE_NONE, "enable cleared on a ring never enabled");
+  expect_status(5, CM_CAUSE_SIZE, "disabled after a size shutdown");
+
   // Writes while enabled: base and size ignored, write-back address moved
   ring[6].setup(9, 8);
   ring[6].enable();
@@ -199,6 +209,7 @@ task automatic test_ring_shutdown();
   repeat (2 * host.grace) @(posedge clk);
   read_reg(7, CM_RING_CTRL, value);
   check(value == 0, $sformatf("ring_shutdown: RING_CTRL %h after the disable", value));
+  expect_status(7, CM_CAUSE_NONE, "disabled in traffic");
 
   quiesce(20000);
   for (int f = 2; f <= 8; f++) if (f != 3) ring_counters(f);
