@@ -291,7 +291,9 @@ at its completion, so a read that passes the writes it reports fails.
      - doorbell index of 2^k or more and doorbell past the producer, base
        not aligned, sizes 5 and 15; status write-back, vector 1, RING_STATUS;
        base and size writes ignored while enabled, a moved write-back
-       address, a doorbell while disabled, a disable in traffic
+       address, a doorbell while disabled, a disable in traffic; after each
+       disable, and after a write of 0 to RING_CTRL of a disabled ring and
+       of a ring never enabled, RING_STATUS bit 0 clear with the cause kept
    * - ring_mixed_s1 to _s6
      - 32 VFs, about half ring-fed with random sizes, thresholds, addresses
        and doorbell timing, the rest reading; some ring VFs also read,
@@ -1721,8 +1723,10 @@ whose last edge was not in reset), those of M33, M34, M57 and M58 another
 each with the assertions ``ports_state`` and ``mutated``; M24, M37 and M48
 have tops of their own.
 
-Of the 31 rows of the main design (M01 to M31), 27 are killed, 4 are proved
-equivalent and none is waived. M24 changes the page of a whole-function
+Of the 32 rows of the main design (M01 to M31 and M62), 28 are killed, 4
+are proved equivalent and none is waived. M62 leaves the running state of
+a ring set when its enable is cleared; ring_shutdown sees RING_STATUS bit 0
+still set after the disable. M24 changes the page of a whole-function
 sweep, whose mask covers every page bit; its miter of the whole translation
 cache closes by k-induction at depth 1. M16, M25 and M29 change reset values
 that the first edge out of reset overwrites before any read (``s2_second``

@@ -112,7 +112,7 @@ the release steps.
 | random test, every traffic class at once | 6 seeds of 250,000 cycles, the three correctness properties checked throughout | `make test-rand_s1` to `make test-rand_s6` |
 | formal proofs | 11 proofs in CI, 9 full (FIFO order, posted merge, arbiter fairness, pool takes, error queue, invalidation drain, one block 0 per source, and the engine's response unit and seed fetch) and 2 bounded (read ordering at 15 cycles, held-read identity at 9); the cache clear proof, bounded at 16 cycles, runs outside CI; each fails on its planted fault | `make formal`, `make formal-atc_clear`, `make formal-faults` |
 | line and branch coverage of the RTL of both top levels, every test under Verilator | 99.7% of lines (5,212 of 5,230), 99.0% of branches (2,232 of 2,255), 46 of 46 cover points hit; the 8 tests of the sequencer bench are left out because that bench stops under Verilator (see the known issues), every other test passes there | `make coverage` |
-| mutants, deliberate one-line faults | 61 rows over every unit of both top levels: 51 killed, 10 proved equivalent (M16, M24, M25, M29, M33, M34, M37, M48, M57, M58), none waived | `make mutants` |
+| mutants, deliberate one-line faults | 62 rows over every unit of both top levels: 52 killed, 10 proved equivalent (M16, M24, M25, M29, M33, M34, M37, M48, M57, M58), none waived | `make mutants` |
 | whole `make ci` on a clean clone | 1,817 s on 6 of the 8 cores while other jobs ran on the other two; 4,681 s restricted to 2 cores, measured before the mutant step reran its ten proofs and their controls (1,262 s more CPU time in the 6-core run), against an aim of 60 minutes on 2 cores (see the known issues) | `make ci` |
 | whole design at the slow corner, 480 MHz, with the constraints' clock uncertainty, port drive and load | met with no negative slack (337,050 cells, 82,908 um^2), synthesis aimed at 92% of the period; worst slack per unit from 43.1 ps (`cm_ctl`) to 392.1 ps (`cm_pool`), layout estimate 178 ps to spare | `make synth` |
 | unit netlists equal to their RTL | the six units changed since 1.0.1 proved again (`cm_rxd`, `cm_txa`, `cm_pool`, `cm_atc`, `cm_dma`, `cm_hrt`, the largest with 77,129 cells in 56 s); `cm_ctl`, `cm_cnd`, `cm_sfe` and `cm_msix` as proved before, and every routed netlist below | `make equiv-unit UNIT=<unit>` |
@@ -186,7 +186,7 @@ make ci
 
 It runs `make lint` (Verilator `-Wall`, slang and Verible formatting on
 both top levels), `make elab` (the synthesis tool's structural check of
-both), `make mutants` (all 61 rows of `dv/mutants/mutants.tsv`, each row's
+both), `make mutants` (all 62 rows of `dv/mutants/mutants.tsv`, each row's
 tests, or for a row listed as proved its equivalence proof and a planted
 control that the proof must catch),
 `make test` (every unit, top-level and integration test, with assertions
