@@ -215,7 +215,27 @@ module cm_dma_regs (
           start_q[r] <= 1'b0;
           shut_q[r]  <= shut_now[r];
 
-          // writes of this ring
+          // producer
+          if (take_data[r]) begin
+            prod_q[r] <= (prod_q[r] + 1'b1) & index_mask(size_q[r]);
+          end
+
+          // enable checks and shutdowns
+          if (start_q[r]) begin
+            running_q[r] <= !bad_size[r] && !bad_base[r];
+            cause_q[r] <= bad_size[r] ? CM_CAUSE_SIZE : bad_base[r] ? CM_CAUSE_BASE : CM_CAUSE_NONE;
+          end else if (shut_now[r]) begin
+            running_q[r] <= 1'b0;
+            cause_q[r]   <= stop_hit[r] ? stop_cause : CM_CAUSE_DOORBELL;
+          end
+          if (stop_hit[r]) begin
+            fault_q[r] <= stop_page;
+          end
+
+          // Writes of this ring come last, so a write that lands in the
+          // cycle of an event of the same ring wins: a disable in the cycle
+          // of the enable's check leaves the ring stopped, and an enable in
+          // the cycle of a take leaves the producer cleared.
           if (ring == r[RW-1:0]) begin
             if (write_base_lo && !enabled_q[r]) begin
               base_q[r][BASE_LO_W-1:0] <= base_lo_new[31:CM_DMA_LINE_LO];
@@ -248,23 +268,6 @@ module cm_dma_regs (
               enabled_q[r] <= 1'b0;
               running_q[r] <= 1'b0;
             end
-          end
-
-          // producer
-          if (take_data[r]) begin
-            prod_q[r] <= (prod_q[r] + 1'b1) & index_mask(size_q[r]);
-          end
-
-          // enable checks and shutdowns
-          if (start_q[r]) begin
-            running_q[r] <= !bad_size[r] && !bad_base[r];
-            cause_q[r] <= bad_size[r] ? CM_CAUSE_SIZE : bad_base[r] ? CM_CAUSE_BASE : CM_CAUSE_NONE;
-          end else if (shut_now[r]) begin
-            running_q[r] <= 1'b0;
-            cause_q[r]   <= stop_hit[r] ? stop_cause : CM_CAUSE_DOORBELL;
-          end
-          if (stop_hit[r]) begin
-            fault_q[r] <= stop_page;
           end
         end
       end
