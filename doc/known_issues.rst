@@ -146,12 +146,12 @@ Weaknesses
   by up to about 100 ps between runs on nearly the same RTL. With the
   clock uncertainty of the constraints, three whole-design runs aimed at
   95% of the period reported -79.9, -9.4 and -47.6 ps in ``cm_atc``.
-  ``make synth`` now aims at 92% and meets 480 MHz with 43.1 ps in the
-  worst unit (``cm_ctl``). Some unit ports keep less than the 120 ps of
+  ``make synth`` now aims at 92% and meets 480 MHz with 35.2 ps in the
+  worst unit (``cm_atc``). Some unit ports keep less than the 120 ps of
   synthesis slack that the layout notes ask for (listed there, the worst
   ``ats_en`` into ``cm_atc``, whose unit synthesis reports -204.2 ps before
   the layout buffers the net), and the tightest unit layouts meet WC setup
-  by 5.0 ps (``cm_dma``) and BC hold by 4.5 ps (``cm_cnd``).
+  by 10.1 ps (``cm_dma``) and BC hold by 4.5 ps (``cm_cnd``).
 - The layout flow repairs hold with both corners loaded, so it sees BC
   without the unconditional XOR2 and XNOR2 arcs of the FF library and can
   stop short on a path through them. Only the sign-off run from the FF

@@ -114,9 +114,9 @@ the release steps.
 | line and branch coverage of the RTL of both top levels, every test under Verilator | 99.7% of lines (5,212 of 5,230), 99.0% of branches (2,232 of 2,255), 46 of 46 cover points hit; the 8 tests of the sequencer bench are left out because that bench stops under Verilator (see the known issues), every other test passes there | `make coverage` |
 | mutants, deliberate one-line faults | 62 rows over every unit of both top levels: 52 killed, 10 proved equivalent (M16, M24, M25, M29, M33, M34, M37, M48, M57, M58), none waived | `make mutants` |
 | whole `make ci` on a clean clone | 1,817 s on 6 of the 8 cores while other jobs ran on the other two; 4,681 s restricted to 2 cores, measured before the mutant step reran its ten proofs and their controls (1,262 s more CPU time in the 6-core run), against an aim of 60 minutes on 2 cores (see the known issues) | `make ci` |
-| whole design at the slow corner, 480 MHz, with the constraints' clock uncertainty, port drive and load | met with no negative slack (337,050 cells, 82,908 um^2), synthesis aimed at 92% of the period; worst slack per unit from 43.1 ps (`cm_ctl`) to 392.1 ps (`cm_pool`), layout estimate 178 ps to spare | `make synth` |
-| unit netlists equal to their RTL | the six units changed since 1.0.1 proved again (`cm_rxd`, `cm_txa`, `cm_pool`, `cm_atc`, `cm_dma`, `cm_hrt`, the largest with 77,129 cells in 56 s); `cm_ctl`, `cm_cnd`, `cm_sfe` and `cm_msix` as proved before, and every routed netlist below | `make equiv-unit UNIT=<unit>` |
-| layout, unit by unit, WC and BC corners, 40 ps setup and 20 ps hold uncertainty, BC timed from the FF library alone | 10 of 10 units routed with no DRC error and no negative slack; worst setup slack 5.0 ps (`cm_dma`, WC), worst hold slack 4.5 ps (`cm_cnd`, BC); every routed netlist equal to its RTL | `make pnr-unit UNIT=<unit>` for each unit (as `make pnr` runs them), `make equiv-routed-unit UNIT=<unit>` |
+| whole design at the slow corner, 480 MHz, with the constraints' clock uncertainty, port drive and load | met with no negative slack (337,991 cells, 83,039 um^2), synthesis aimed at 92% of the period; worst slack per unit from 35.2 ps (`cm_atc`) to 360.0 ps (`cm_sfe`), layout estimate 169 ps to spare | `make synth` |
+| unit netlists equal to their RTL | `cm_dma` proved on its present RTL (77,078 cells, proof 51 s); the other nine, whose RTL has not changed since, as proved before; every routed netlist below | `make equiv-unit UNIT=<unit>` |
+| layout, unit by unit, WC and BC corners, 40 ps setup and 20 ps hold uncertainty, BC timed from the FF library alone | 10 of 10 units routed with no DRC error and no negative slack; worst setup slack 10.1 ps (`cm_dma`, WC), worst hold slack 4.5 ps (`cm_cnd`, BC); every routed netlist equal to its RTL | `make pnr-unit UNIT=<unit>` for each unit (as `make pnr` runs them), `make equiv-routed-unit UNIT=<unit>` |
 | whole netlist from an unknown state in the simulator | control outputs known for 200 cycles after a reset from X; the first-proof test passes on the netlist, 20 blocks matched | `make gl` |
 | translation protocol models | three models, no error, largest 1.1 million states in 55 s | `make model` |
 
