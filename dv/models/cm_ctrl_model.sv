@@ -61,6 +61,8 @@ class cm_ctrl_model;
   cm_credit_return returns[$];
   cm_req np_queue[$];
   cm_req p_queue[$];
+  cm_req burst[$];  // driven in order with burst_gap idle cycles between TLPs
+  int burst_gap;
   cm_expect outstanding[bit [25:0]];
   bit reserved[bit [25:0]];
   cm_err_exp err_pending[$];
@@ -196,8 +198,18 @@ class cm_ctrl_model;
     end else p_queue.push_back(r);
   endfunction
 
+  // Queued whole, so that the RX loop takes every TLP of the burst in one go
+  function void enqueue_burst(cm_req list[$], int gap = 0);
+    burst_gap = gap;
+    foreach (list[i]) begin
+      if (list[i].is_np()) reserved[key(list[i].rid, list[i].tag)] = 1;
+      burst.push_back(list[i]);
+    end
+  endfunction
+
   function bit idle();
-    return np_queue.size() == 0 && p_queue.size() == 0 && reserved.size() == 0;
+    return np_queue.size() == 0 && p_queue.size() == 0 && burst.size() == 0 &&
+        reserved.size() == 0;
   endfunction
 
   // RESET
@@ -239,6 +251,7 @@ class cm_ctrl_model;
     reserved.delete();
     np_queue.delete();
     p_queue.delete();
+    burst.delete();
     err_pending.delete();
     err_overflowed.delete();
     ref_model.reset();
@@ -302,6 +315,10 @@ class cm_ctrl_model;
         drive_tlp(r, 1);
         continue;
       end
+      if (burst.size() > 0) begin
+        drive_burst();
+        continue;
+      end
       np_go = np_queue.size() > 0 &&
           (vif.rx_np_ok || (np_after_fall < 2 && $urandom_range(99) < np_allowance_pct));
       if (np_go && (p_queue.size() == 0 || $urandom_range(1))) begin
@@ -312,6 +329,19 @@ class cm_ctrl_model;
         end
       end else if (p_queue.size() > 0) r = p_queue.pop_front();
       else continue;
+      drive_tlp(r);
+      if (r.dropped && r.is_np()) reserved.delete(key(r.rid, r.tag));
+    end
+  endtask
+
+  // The next TLP's first beat is placed in the same time step as the idle
+  // values that drive_tlp leaves behind, and overrides them
+  task drive_burst();
+    bit first = 1;
+    while (burst.size() > 0) begin
+      cm_req r = burst.pop_front();
+      if (!first) repeat (burst_gap) @(posedge vif.clk);
+      first = 0;
       drive_tlp(r);
       if (r.dropped && r.is_np()) reserved.delete(key(r.rid, r.tag));
     end
