@@ -720,6 +720,14 @@ queued ahead of completions that are still waiting at the host.
        the sweep's clear. An answer handed over before the clear shuts the
        ring down with its cause, one in the clear's cycle or later does
        not, and at least one round lands in the clear's cycle
+   * - ring_disable_race
+     - a 2-DW write of RING_SIZE 6 and RING_CTRL 1 followed on RX by a
+       1-DW write of RING_CTRL 0 with no idle cycle (VF 17), and with three
+       idle cycles as a control (VF 18): RING_CTRL 0, RING_SIZE 6 and
+       RING_STATUS 0 after 400 cycles. An enable with ATS on and a base not
+       aligned to the ring size then gives RING_STATUS 0x4, the status
+       write-back and vector 1, RING_SHUTDOWNS up by one, RING_ENTRIES and
+       RING_DISCARDS unchanged, and no translation request
 
 Every ATS test also checks, beside the ring bench's checks:
 

@@ -1285,3 +1285,120 @@ task automatic test_ats_unexp_func();
   atc_counters(0);
   $display("ats_unexp_func: %0d records, each of its completion's function", agent.errors_taken);
 endtask
+
+// RING_DISABLE_RACE
+// A 2-DW write of RING_SIZE and RING_CTRL that enables a ring, and a 1-DW
+// write of RING_CTRL that disables it, on RX back to back for one VF and
+// three idle cycles apart for another. Each ring is then enabled again with
+// ATS on and a base that is not aligned.
+function automatic cm_req race_write(int f, bit [15:0] off, bit [31:0] data[$]);
+  cm_req r = guest[f].make(REQ_MWR, off, data.size(), "register write");
+  r.four_dw = 1;
+  r.addr = guest[f].address(off, 1);
+  r.tc = 0;
+  r.attr = 0;
+  r.tag = 0;
+  r.data = data;
+  return r;
+endfunction
+
+task automatic race_counters(int f, output bit [31:0] entries, output bit [31:0] discards,
+                             output bit [31:0] shutdowns);
+  read_reg(f, CM_RING_ENTRIES, entries);
+  read_reg(f, CM_RING_DISCARDS, discards);
+  read_reg(f, CM_RING_SHUTDOWNS, shutdowns);
+endtask
+
+task automatic disable_race(int f, int gap);
+  cm_req enable;
+  cm_req stop;
+  bit [31:0] value;
+  bit [31:0] entries;
+  bit [31:0] discards;
+  bit [31:0] shutdowns;
+  bit [31:0] after[3];
+  longint requests;
+  string what = $sformatf("ring_disable_race VF %0d, %0d idle cycles", f, gap);
+
+  // Ring registers with 1-DW writes, the base aligned to 2^6 entries
+  ring[f].k = 6;
+  ring[f].base = ring[f].ring_base();
+  ring[f].wb = ring[f].wb_address(0);
+  write_reg(f, CM_RING_BASE_LO, ring[f].base[31:0]);
+  write_reg(f, CM_RING_BASE_HI, ring[f].base[63:32]);
+  write_reg(f, CM_RING_WB_LO, ring[f].wb[31:0]);
+  write_reg(f, CM_RING_WB_HI, ring[f].wb[63:32]);
+  write_reg(f, CM_RING_THRESH, 32'd4);
+  wait_idle(8000);
+
+  // Enable and disable
+  enable = race_write(f, CM_RING_SIZE, '{32'd6, 32'd1});
+  stop = race_write(f, CM_RING_CTRL, '{32'd0});
+  ctrl.enqueue_burst('{enable, stop}, gap);
+  while (stop.arrival == 0) @(posedge clk);
+  check(stop.arrival - enable.arrival == 2 + gap, $sformatf(
+        "%s: header beats taken %0d cycles apart, expected %0d",
+        what,
+        stop.arrival - enable.arrival,
+        2 + gap
+        ));
+  repeat (400) @(posedge clk);
+  read_reg(f, CM_RING_CTRL, value);
+  check(value == 0, $sformatf("%s: RING_CTRL %h after the disable, expected 0", what, value));
+  read_reg(f, CM_RING_SIZE, value);
+  check(value == 6, $sformatf("%s: RING_SIZE %h after the disable, expected 6", what, value));
+  read_reg(f, CM_RING_STATUS, value);
+  check(value == 0, $sformatf("%s: RING_STATUS %h after the disable, expected 0", what, value));
+  race_counters(f, entries, discards, shutdowns);
+  check(shutdowns == 0, $sformatf("%s: RING_SHUTDOWNS %0d after the disable", what, shutdowns));
+
+  // A base that is not aligned shuts the ring down at its next enable,
+  // before any translation is asked for
+  requests = agent.requests_of[f];
+  vif.ats_en[f] = 1'b1;
+  repeat (100) @(posedge clk);
+  write_reg(f, CM_RING_BASE_LO, ring[f].base[31:0] + 32'h1C0);
+  write_reg(f, CM_RING_CTRL, 32'h1);
+  wait_messages(f, CM_VEC_RING_ERR, 1, 4000, what);
+  repeat (host.grace + 20) @(posedge clk);
+  read_reg(f, CM_RING_STATUS, value);
+  check(value == {28'd0, CM_CAUSE_BASE, 1'b0}, $sformatf(
+        "%s: RING_STATUS %h after an enable with the base not aligned, expected %h",
+        what,
+        value,
+        {28'd0, CM_CAUSE_BASE, 1'b0}
+        ));
+  repeat (2000) @(posedge clk);
+  race_counters(f, after[0], after[1], after[2]);
+  check(after[0] == entries, $sformatf(
+        "%s: RING_ENTRIES %0d after the base shutdown, %0d before", what, after[0], entries));
+  check(after[1] == discards, $sformatf(
+        "%s: RING_DISCARDS %0d after the base shutdown, %0d before", what, after[1], discards));
+  check(after[2] == shutdowns + 1, $sformatf(
+        "%s: RING_SHUTDOWNS %0d after the base shutdown, %0d before", what, after[2], shutdowns));
+  check(agent.requests_of[f] == requests, $sformatf(
+        "%s: %0d translation requests after the base shutdown",
+        what,
+        agent.requests_of[f] - requests
+        ));
+  check(host.ring[f].stat_entries == 0, $sformatf(
+        "%s: %0d ring entries received", what, host.ring[f].stat_entries));
+  $display("%s: enable at cycle %0d, disable at %0d", what, enable.arrival, stop.arrival);
+endtask
+
+task automatic test_ring_disable_race();
+  int vfs[2] = '{18, 17};
+  int gaps[2] = '{3, 0};
+  ring_credits();
+  boot(16'h0B00);
+  wait_healthy(20000);
+  foreach (vfs[i]) begin
+    vif.msix_en[vfs[i]] = 1'b1;
+    ring[vfs[i]].program_msix();
+  end
+  settle_writes();
+  foreach (vfs[i]) disable_race(vfs[i], gaps[i]);
+  quiesce(20000);
+  foreach (vfs[i]) ring_counters(vfs[i]);
+  atc_counters(0);
+endtask

@@ -72,6 +72,7 @@ module tb_top;
       "ats_credits_zero": test_ats_credits_zero();
       "ats_sweep_fault": test_ats_sweep_fault();
       "ats_unexp_func": test_ats_unexp_func();
+      "ring_disable_race": test_ring_disable_race();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

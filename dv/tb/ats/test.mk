@@ -122,3 +122,10 @@ ats_unexp_func.top := tb_top
 ats_unexp_func.seed := 74
 ats_unexp_func.args := +TEST=ats_unexp_func +MAX_CYCLES=100000
 ats_unexp_func.post := $(ATS_CHECK) --expect-none
+
+TESTS += ring_disable_race
+ring_disable_race.files := $(ATS_FILES)
+ring_disable_race.top := tb_top
+ring_disable_race.seed := 75
+ring_disable_race.args := +TEST=ring_disable_race +MAX_CYCLES=150000
+ring_disable_race.post := $(ATS_CHECK) --expect-none
