@@ -174,18 +174,14 @@ Weaknesses
 - The gate-level runs compile the top-level bench with ``CM_NETLIST``
   defined, which leaves out the pool SRAM fault of ``top_seed_ded``, so that
   test cannot run on a netlist.
-- A write of 0 to RING_CTRL that reaches the ring registers in the cycle
-  right after the write that enabled the ring (possible when the enable is
-  the second DW of a 2-DW write and the disable is the next TLP, sent with
-  no idle cycle) clears the enable, but the enable's size and base check in
-  that cycle sets the running state again. RING_CTRL then reads 0 and
-  RING_STATUS bit 0 reads 1 until the next enable, which the "DMA rings"
-  section of the interface specification rules out. No test in the suite
-  sends TLPs back to back in this way; the case was found by reading the RX
-  register path and shown by a directed test that is not in the suite.
 - The reference model does not judge RING_STATUS between a disable and the
   next enable, although the "DMA rings" section fixes it there (bits 0 and
-  4 clear, cause kept). ``ring_shutdown`` checks those reads directly.
+  4 clear, cause kept). ``ring_shutdown`` and ``ring_disable_race`` check
+  those reads directly.
+- The translation agent of the benches answers every request for a page of
+  the function's ring, whether or not the ring was running when the request
+  was sent. ``ring_disable_race`` counts the requests itself to check that a
+  ring shut down at its enable asks for none.
 
 CTR_DRBG engine
 ===============
