@@ -40,6 +40,10 @@ class cm_ring_state;
   longint        consumed;  // latest doorbell as a count since enable
   int            thresh_count;
   int            largest_report;  // most entries one write-back reported
+  bit     [63:0] run_base;  // base and size the ring was last enabled with
+  int            run_k;
+  bit            held_open;  // the last ring's entry held on TX may still arrive
+  bit     [63:0] held_addr;
 
   // COUNTERS SINCE RESET OR FLR
   longint        stat_entries;
@@ -75,6 +79,10 @@ class cm_ring_state;
     consumed = 0;
     thresh_count = 0;
     largest_report = 0;
+    run_base = 0;
+    run_k = 6;
+    held_open = 0;
+    held_addr = 0;
     stat_entries = 0;
     stat_wbs = 0;
     stat_requests = 0;
@@ -301,8 +309,14 @@ class cm_host_mem;
     endcase
   endfunction
 
+  // An entry the TX arbiter took before the disable is still written, to the
+  // next slot of the ring as it was, and ahead of every write of the new ring
   function void enable_ring(int f);
     cm_ring_state r = ring[f];
+    r.held_addr = r.run_base + 64 * (r.entries % (64'd1 << r.run_k));
+    r.held_open = r.stop_cycle >= 0 && r.entries > 0 && r.held_addr != r.base;
+    r.run_base = r.base;
+    r.run_k = r.size;
     r.enable = 1;
     r.cons = 0;
     r.entries = 0;
@@ -401,6 +415,7 @@ class cm_host_mem;
            t.hdr[0]
            ));
     if (in_message_space(w.addr)) message(w, t);
+    else if (w.func > 0 && held_entry(w, t)) return;
     else if (w.func > 0 && is_write_back(w)) write_back(w, t);
     else if (w.func > 0 && in_ring(w)) entry(w, t);
     else
@@ -424,6 +439,30 @@ class cm_host_mem;
     return w.addr >= r.base && w.addr < r.base + (64'd64 << r.k);
   endfunction
 
+  // The held entry counts for the ring that was disabled
+  function bit held_entry(cm_host_write w, cm_tx_tlp t);
+    cm_ring_state r = ring[w.func];
+    bit held = r.held_open && w.addr == r.held_addr && w.at == CM_AT_UNTRANSLATED &&
+        t.len() == 16;
+    r.held_open = 0;
+    if (!held) return 0;
+    w.kind  = HOST_ENTRY;
+    w.index = -1;
+    if (!in_flr[w.func]) r.stat_entries++;
+    entries_seen++;
+    ring_bytes += 64;
+    log_words(w, t);
+    return 1;
+  endfunction
+
+  function void log_words(cm_host_write w, cm_tx_tlp t);
+    string hex = "";
+    for (int d = 0; d < t.payload.size(); d++)
+    for (int b = 0; b < 4; b++) hex = {hex, $sformatf("%02h", t.payload[d][8*b+:8])};
+    $fdisplay(entropy_fd, "E %0d %0d %0d %0d 17 00000040 %s ring", epoch, w.func, w.cycle, w.cycle,
+              hex);
+  endfunction
+
   // Writes taken before a stop may still be on their way
   function bit stopped_long(cm_ring_state r);
     return r.stop_cycle >= 0 && vif.cycle > r.stop_cycle + grace;
@@ -433,7 +472,6 @@ class cm_host_mem;
     cm_ring_state r = ring[w.func];
     bit [63:0] expected = r.base + 64 * ((r.entries) % r.slots());
     string where = $sformatf("VF %0d entry %0d", w.func, r.entries);
-    string hex = "";
     w.kind  = HOST_ENTRY;
     w.index = r.entries;
     if (t.len() != 16 || t.hdr[1][7:0] != 8'hFF)
@@ -458,10 +496,7 @@ class cm_host_mem;
     if (!in_flr[w.func]) r.stat_entries++;
     entries_seen++;
     ring_bytes += 64;
-    for (int d = 0; d < t.payload.size(); d++)
-    for (int b = 0; b < 4; b++) hex = {hex, $sformatf("%02h", t.payload[d][8*b+:8])};
-    $fdisplay(entropy_fd, "E %0d %0d %0d %0d 17 00000040 %s ring", epoch, w.func, w.cycle, w.cycle,
-              hex);
+    log_words(w, t);
   endfunction
 
   function void write_back(cm_host_write w, cm_tx_tlp t);
