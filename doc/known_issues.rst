@@ -9,7 +9,14 @@ Failing tests
 =============
 
 A test listed here may fail without failing ``make test`` or
-``make coverage``; both runners read this list. No test fails at present.
+``make coverage``; both runners read this list.
+
+- ``ring_reenable_taken`` fails because an entry held in the TX arbiter
+  across a disable and a new enable advances the new ring's producer when
+  it starts, so the new ring begins at slot 1.
+- ``ring_doorbell_at_enable`` fails because a doorbell in the second DW of
+  the 2-DW write that enables a ring is stored without its range check, so
+  the ring keeps running.
 
 Features not built
 ==================
@@ -183,6 +190,22 @@ Weaknesses
   section of the interface specification rules out. No test in the suite
   sends TLPs back to back in this way; the case was found by reading the RX
   register path and shown by a directed test that is not in the suite.
+- An entry that the TX arbiter has taken but not started when its ring is
+  disabled is still written to its slot of the old ring once posted credits
+  allow, but its start also advances the producer of a ring enabled again
+  in the meantime. The new ring then writes its first entry to slot 1 and
+  never writes slot 0, and RING_PROD and every write-back report one entry
+  more than the new ring has written, which the "DMA rings" section of the
+  interface specification rules out. ``ring_reenable_taken`` shows it with
+  3 posted header credits held across the disable and the enable. The host
+  memory model recognizes the held entry only when it is untranslated and
+  its slot differs from slot 0 of the new ring.
+- A doorbell that reaches the ring registers in the cycle right after the
+  write that enabled the ring (the second DW of a 2-DW write at RING_CTRL)
+  is stored in RING_CONS without the range check. A consumer index outside
+  the occupied range, or of 2^k or more, then leaves the ring running where
+  the "DMA rings" section requires a shutdown with cause 1. A doorbell sent
+  in a later TLP is checked (``ring_doorbell_at_enable``).
 - The reference model does not judge RING_STATUS between a disable and the
   next enable, although the "DMA rings" section fixes it there (bits 0 and
   4 clear, cause kept). ``ring_shutdown`` checks those reads directly.

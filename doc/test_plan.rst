@@ -334,6 +334,18 @@ at its completion, so a read that passes the writes it reports fails.
        between every two write-backs that are not shutdowns, at most 8
        entries between them, and the last write-back and RING_PROD report
        the final producer index when quiet
+   * - ring_reenable_taken
+     - a 64-entry ring on 3 posted header credits held until its next
+       entry waits in the TX arbiter, then disabled, given a new base and
+       enabled again before the credits return: the held entry goes to its
+       old slot ahead of the new ring, whose entries start at slot 0, and no
+       write-back or RING_PROD read reports more entries than the new ring
+       has written
+   * - ring_doorbell_at_enable
+     - a doorbell of 40 or 100 on a 64-entry ring in the second DW of the
+       2-DW write that enables it, and as controls in the next TLP and 20
+       cycles later: shutdown with cause 1, status write-back, vector 1 and
+       RING_SHUTDOWNS 1 in every case
 
 Every ring test also checks: entries at RING_BASE + 64i in producer order,
 16 DW with every byte enabled and no translated write while ATS is off,

@@ -1115,3 +1115,167 @@ task automatic test_ring_wb_count();
   quiesce(20000);
   ring_counters(f);
 endtask
+
+// A TLP of the VF held in the TX arbiter for 300 cycles
+task automatic wait_taken(int f, int timeout, string what);
+  longint start = vif.cycle;
+  int held = 0;
+  while (held < 300 && vif.cycle < start + timeout) begin
+    @(posedge clk);
+    held = u_cm_top.txa_ctl_pending[f] ? held + 1 : 0;
+  end
+  check(held >= 300, $sformatf("%s: no TLP of VF %0d waiting in the TX arbiter", what, f));
+endtask
+
+// RING_REENABLE_TAKEN
+// An entry that the TX arbiter took and holds for posted credits meets a
+// disable and an enable on a new base. The held entry still goes to its old
+// slot, and the new ring starts at its own slot 0 with RING_PROD 0.
+task automatic test_ring_reenable_taken();
+  int f = 3;
+  int k = 6;
+  string what = "ring_reenable_taken";
+  bit [63:0] old_base;
+  bit [63:0] new_base;
+  bit [63:0] old_slot;
+  longint old_entries;
+  longint enabled_at;
+  int old_writes = 0;
+  int fresh = 0;
+  int misplaced = 0;
+  int overreported = 0;
+  bit [31:0] value;
+  cm_req prod_read;
+
+  // Three posted headers, none returned until the release
+  random_backpressure();
+  ctrl.credit_init[CRED_PH] = 3;
+  ctrl.credit_init[CRED_PD] = 64;
+  $display("%s: posted credits 3 header 64 data instead", what);
+  hold_posted(64'd1 << 40);
+  boot(16'h0300);
+  wait_healthy(4'hF, 20000);
+
+  // The pool fills first, so the next entry is ready when the credits run out
+  vif.bus_master_en[f] = 1'b0;
+  ring[f].setup(k, 0);
+  ring[f].enable();
+  wait_level(f, 96, 60000);
+  vif.bus_master_en[f] = 1'b1;
+  wait_entries(f, 3, 20000, what);
+  wait_taken(f, 20000, what);
+  old_entries = host.ring[f].entries;
+  old_base = ring[f].base;
+  old_slot = old_base + 64 * (old_entries % (1 << k));
+  $display("%s: %0d entries arrived and the next is held in the TX arbiter, cycle %0d", what,
+           old_entries, vif.cycle);
+
+  // Disable, move the base and enable again with the entry still held. The
+  // read waits behind the held entry, so it is judged after the release.
+  ring[f].disable_ring();
+  settle_writes();
+  new_base = old_base + (64'd64 << k);
+  write_reg(f, CM_RING_BASE_LO, new_base[31:0]);
+  ring[f].base = new_base;
+  ring[f].enable();
+  enabled_at = vif.cycle;
+  guest[f].reg_read(CM_RING_PROD, 1, prod_read);
+  repeat (500) @(posedge clk);
+  check(u_cm_top.txa_ctl_pending[f], $sformatf(
+        "%s: the held TLP of VF %0d left the TX arbiter before the release", what, f));
+  $display("%s: enabled at base %h in cycle %0d, posted credits released in cycle %0d", what,
+           new_base, enabled_at, vif.cycle);
+  release_posted();
+  wait_done(prod_read, 4000);
+  check(prod_read.first_dw == 0, $sformatf(
+        "%s: RING_PROD %0d read after the enable", what, prod_read.first_dw));
+  repeat (3000) @(posedge clk);
+  ring[f].disable_ring();
+  repeat (host.grace) @(posedge clk);
+
+  // Every write of the VF since the enable, in arrival order
+  foreach (host.log[i]) begin
+    cm_host_write w = host.log[i];
+    if (w.func != f || w.cycle < enabled_at) continue;
+    if (w.payload.size() == 16 && w.addr == old_slot) begin
+      old_writes++;
+      $display("%s: held entry at %h in cycle %0d", what, w.addr, w.cycle);
+      check(fresh == 0, $sformatf(
+            "%s: held entry arrived after %0d entries of the new ring", what, fresh));
+    end else if (w.payload.size() == 16) begin
+      if (w.addr != new_base + 64 * fresh && misplaced++ == 0)
+        check(0, $sformatf(
+              "%s: entry %0d of the new ring at %h in cycle %0d, expected %h (slot %0d)",
+              what, fresh, w.addr, w.cycle, new_base + 64 * fresh, fresh));
+      fresh++;
+    end else if (w.payload.size() == 2) begin
+      if (w.payload[0] > fresh && overreported++ == 0)
+        check(0, $sformatf(
+              "%s: write-back in cycle %0d reports producer %0d, %0d entries of the new ring arrived",
+              what, w.cycle, w.payload[0], fresh));
+    end
+  end
+  $display("%s: %0d entries of the new ring, %0d misplaced, %0d write-backs ahead of them", what,
+           fresh, misplaced, overreported);
+  check(old_writes == 1, $sformatf(
+        "%s: %0d writes to slot %0d of the old ring (%h)", what, old_writes,
+        old_entries % (1 << k), old_slot));
+  check(fresh > 0, $sformatf("%s: no entry of the new ring", what));
+  read_reg(f, CM_RING_PROD, value);
+  check(value == fresh % (1 << k), $sformatf(
+        "%s: RING_PROD %0d after the new ring wrote %0d entries", what, value, fresh));
+  quiesce(20000);
+  ring_counters(f);
+endtask
+
+// RING_DOORBELL_AT_ENABLE
+// A doorbell outside the occupied range right behind the enable: in the
+// second DW of the same write, in the next TLP and some cycles later
+task automatic doorbell_after_enable(int f, int how, bit [31:0] index, string what);
+  bit [31:0] value;
+  vif.msix_en[f] = 1'b1;
+  ring[f].program_msix();
+  ring[f].setup(6, 0);
+  settle_writes();
+  ring[f].running = 1;
+  case (how)
+    0: begin
+      cm_req r = guest[f].make(REQ_MWR, CM_RING_CTRL, 2, "register write");
+      r.data[0] = 32'h1;
+      r.data[1] = index;
+      guest[f].send(r);
+      settle_writes();
+      $display("%s: VF %0d header beat taken in cycle %0d", what, f, r.arrival);
+    end
+    1: begin
+      guest[f].reg_write(CM_RING_CTRL, 32'h1);
+      guest[f].reg_write(CM_RING_CONS, index);
+    end
+    default: begin
+      write_reg(f, CM_RING_CTRL, 32'h1);
+      repeat (20) @(posedge clk);
+      guest[f].reg_write(CM_RING_CONS, index);
+    end
+  endcase
+  settle_writes();
+  expect_status(f, CM_CAUSE_DOORBELL, what);
+  wait_messages(f, CM_VEC_RING_ERR, 1, 4000, what);
+  read_reg(f, CM_RING_SHUTDOWNS, value);
+  check(value == 1, $sformatf("%s: VF %0d RING_SHUTDOWNS %0d, expected 1", what, f, value));
+  read_reg(f, CM_RING_CONS, value);
+  $display("%s: VF %0d RING_CONS %0d, %0d entries, %0d write-backs", what, f, value,
+           host.ring[f].entries, host.ring[f].stat_wbs);
+  ring[f].disable_ring();
+endtask
+
+task automatic test_ring_doorbell_at_enable();
+  boot(16'h0300);
+  ring_credits();
+  wait_healthy(4'hF, 20000);
+  doorbell_after_enable(2, 0, 40, "2-DW write, consumer 40 past the producer");
+  doorbell_after_enable(4, 0, 100, "2-DW write, consumer 100 of 64 slots");
+  doorbell_after_enable(5, 1, 40, "doorbell in the next TLP");
+  doorbell_after_enable(6, 2, 40, "doorbell 20 cycles after the enable");
+  quiesce(20000);
+  for (int f = 2; f <= 6; f++) if (f != 3) ring_counters(f);
+endtask

@@ -61,6 +61,8 @@ module tb_top;
       "ring_stress": test_ring_stress();
       "ring_wb_drop": test_ring_wb_drop();
       "ring_wb_count": test_ring_wb_count();
+      "ring_reenable_taken": test_ring_reenable_taken();
+      "ring_doorbell_at_enable": test_ring_doorbell_at_enable();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

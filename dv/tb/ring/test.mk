@@ -126,3 +126,17 @@ ring_wb_count.top := tb_top
 ring_wb_count.seed := 51
 ring_wb_count.args := +TEST=ring_wb_count +MAX_CYCLES=340000
 ring_wb_count.post := $(RING_CHECK) --min-blocks 100
+
+TESTS += ring_reenable_taken
+ring_reenable_taken.files := $(RING_FILES)
+ring_reenable_taken.top := tb_top
+ring_reenable_taken.seed := 52
+ring_reenable_taken.args := +TEST=ring_reenable_taken +MAX_CYCLES=150000
+ring_reenable_taken.post := $(RING_CHECK) --min-blocks 8
+
+TESTS += ring_doorbell_at_enable
+ring_doorbell_at_enable.files := $(RING_FILES)
+ring_doorbell_at_enable.top := tb_top
+ring_doorbell_at_enable.seed := 53
+ring_doorbell_at_enable.args := +TEST=ring_doorbell_at_enable +MAX_CYCLES=150000
+ring_doorbell_at_enable.post := $(RING_CHECK) --min-blocks 0
