@@ -7,9 +7,14 @@ per-function pools. Guests take entropy with held MMIO reads or from DMA
 rings in I/O virtual space, translated through ATS. It is Verilog-2005 for
 ASAP7 at 480 MHz on one clock.
 
-This is release 1.0.2. Every feature below is built, and no data corruption
-or hang is known. The targets it misses, and every weakness found so far,
-are in the known-issues document (`doc/known_issues.rst`). Since 1.0 the
+This is release 1.0.3. Every feature below is built, and no hang is known.
+Two ring faults are known, each shown by a failing test. A ring that is
+disabled and enabled again while its last entry waits in the TX arbiter for
+posted credits starts at slot 1 and reports slot 0 as written, so its guest
+can take stale data from slot 0 for a new entry. A doorbell in the second
+DW of the write that enables a ring is not range-checked. The targets the
+block misses, and every weakness found so far, are in the known-issues
+document (`doc/known_issues.rst`). Since 1.0 the
 block has gained a seed port for its CTR_DRBG companion, the TX arbiter
 withdraws taken memory requests of a function that loses bus mastering or
 enters FLR, and a translation completion that meets a sweep's clear is
@@ -18,7 +23,9 @@ of requests that arrive during it, and the seed port takes no further request
 while the refusal of a judged request waits for the port. A function's seed
 request stays held until the port has taken its answer. The timing sign-off
 now charges clock jitter, port drive and load and takes the fast corner from
-the FF library alone. The companion is described below.
+the FF library alone. Since 1.0.2 a register write of a ring wins over the
+ring's own events in the same cycle, so a disable right behind the enable
+stops the ring. The companion is described below.
 
 ```
  src_bit/valid[3:0] -> cm_sfe -> cm_cnd -> cm_pool <-> cm_hrt --------------------> cm_txa -> TX
