@@ -342,6 +342,12 @@ after an event of its vector and to its table entry, nothing from a
 stopped ring after 400 cycles, and the counters once the sources are quiet.
 PF vector 1 after a known-answer failure is checked by hl_kat.
 
+The DMA checker (``dv/checkers/cm_dma_chk.sv``) is bound to ``cm_dma`` in
+every bench with the controller. Among its assertions on the engine's ports,
+it checks in every cycle out of reset that no ring is running while its
+enable is clear, and that a ring starts running only in the cycle after the
+enable's size and base check, which is made in the cycle ``start`` is set.
+
 Resets and recovery
 ===================
 

@@ -34,6 +34,7 @@ module cm_dma_chk (
     input logic [32:0] ats_en,
     input logic [31:0] enabled,
     input logic [31:0] running,
+    input logic [31:0] start,
     input logic [31:0] flr_q,
     input logic [31:0] bus_master_q,
     input logic        head_numbered,
@@ -123,6 +124,23 @@ module cm_dma_chk (
   a_flr_done :
   assert property (@(posedge clk) disable iff (!rst_n) (dma_flr_done & ~ctl_flr_busy) == '0)
   else $error("cm_dma: FLR done without FLR");
+
+  // RING RUN STATE
+  // A ring starts running only from the check of an accepted enable, which
+  // is made in the cycle start is set, and it stops no later than its enable
+  // clears.
+  genvar r;
+  generate
+    for (r = 0; r < 32; r++) begin : g_ring
+      a_running_enabled :
+      assert property (@(posedge clk) disable iff (!rst_n) running[r] |-> enabled[r])
+      else $error("cm_dma: ring %0d (VF %0d) running with its enable clear", r, r + 1);
+
+      a_running_start :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(running[r]) |-> $past(start[r]))
+      else $error("cm_dma: ring %0d (VF %0d) started running with no enable check", r, r + 1);
+    end
+  endgenerate
 
   // TX PORT
   logic inside_q;
@@ -377,6 +395,7 @@ bind cm_dma cm_dma_chk u_cm_dma_chk (
     .ats_en            (ats_en),
     .enabled           (enabled),
     .running           (running),
+    .start             (start),
     .flr_q             (flr_q),
     .bus_master_q      (bus_master_q),
     .head_numbered     (u_out.numbered_q[u_out.rd_ptr_q]),
