@@ -198,6 +198,17 @@ Weaknesses
   the occupied range, or of 2^k or more, then leaves the ring running where
   the "DMA rings" section requires a shutdown with cause 1. A doorbell sent
   in a later TLP is checked (``ring_doorbell_at_enable``).
+- Three more cases at the ring registers were found by reading the RTL and
+  have no test. A disable and an enable in consecutive cycles (back-to-back
+  TLPs) can let a write-back picked in the enable's cycle through, giving a
+  write-back with producer 0 for a new ring that has written nothing. The
+  same pattern can let a translation probe for the old ring's page set the
+  new ring's translation state, so RING_STATUS bit 4 may read wrong until
+  the next page change (the entry writes themselves are still looked up
+  again). A write-back accepted between the two DWs of a 2-DW write to
+  RING_WB goes to the new low half with the old high half, an address that
+  software never wrote, where the "DMA rings" section allows only the old
+  or the new address.
 - The reference model does not judge RING_STATUS between a disable and the
   next enable, although the "DMA rings" section fixes it there (bits 0 and
   4 clear, cause kept). ``ring_shutdown`` and ``ring_disable_race`` check
