@@ -1751,8 +1751,9 @@ have tops of their own.
 
 Of the 32 rows of the main design (M01 to M31 and M62), 28 are killed, 4
 are proved equivalent and none is waived. M62 leaves the running state of
-a ring set when its enable is cleared; ring_shutdown sees RING_STATUS bit 0
-still set after the disable. M24 changes the page of a whole-function
+a ring set when its enable is cleared; in ring_shutdown the DMA checker
+then sees a ring running with its enable clear, and the test reads
+RING_STATUS bit 0 still set after the disable. M24 changes the page of a whole-function
 sweep, whose mask covers every page bit; its miter of the whole translation
 cache closes by k-induction at depth 1. M16, M25 and M29 change reset values
 that the first edge out of reset overwrites before any read (``s2_second``
