@@ -92,7 +92,7 @@ the release steps.
 
 | figure | value | make target |
 |---|---|---|
-| tests, both top levels and the integration bench | 233 passed, 0 failed, 0 known failures | `make test` |
+| tests, both top levels and the integration bench | 234 passed, 0 failed, 2 known failures (`ring_reenable_taken`, `ring_doorbell_at_enable`, see the known issues) | `make test` |
 | delivered blocks matching SHA-256 of a logged window | every block of every test; 21 of 21 in the first proof (PF and VF 1, one source) | `make test-top_first_proof` |
 | output rate, four healthy sources, 33 functions reading | 0.973 bits per cycle over 200,000 cycles (target 0.95) | `make test-top_throughput` |
 | output rate, every VF ring-fed, ATS off | 0.973 bits per cycle | `make test-ring_throughput` |
@@ -118,7 +118,7 @@ the release steps.
 | output rate with seeds asked for beside 31 reading functions | 0.956 bits per cycle (target 0.95) | `make test-top_seed_throughput` |
 | random test, every traffic class at once | 6 seeds of 250,000 cycles, the three correctness properties checked throughout | `make test-rand_s1` to `make test-rand_s6` |
 | formal proofs | 11 proofs in CI, 9 full (FIFO order, posted merge, arbiter fairness, pool takes, error queue, invalidation drain, one block 0 per source, and the engine's response unit and seed fetch) and 2 bounded (read ordering at 15 cycles, held-read identity at 9); the cache clear proof, bounded at 16 cycles, runs outside CI; each fails on its planted fault | `make formal`, `make formal-atc_clear`, `make formal-faults` |
-| line and branch coverage of the RTL of both top levels, every test under Verilator | 99.7% of lines (5,212 of 5,230), 99.0% of branches (2,232 of 2,255), 46 of 46 cover points hit; the 8 tests of the sequencer bench are left out because that bench stops under Verilator (see the known issues), every other test passes there | `make coverage` |
+| line and branch coverage of the RTL of both top levels, every test under Verilator | 99.7% of lines (5,212 of 5,230), 99.0% of branches (2,232 of 2,255), 46 of 46 cover points hit; the 8 tests of the sequencer bench are left out because that bench stops under Verilator (see the known issues), every other test but the two known failures passes there | `make coverage` |
 | mutants, deliberate one-line faults | 62 rows over every unit of both top levels: 52 killed, 10 proved equivalent (M16, M24, M25, M29, M33, M34, M37, M48, M57, M58), none waived | `make mutants` |
 | whole `make ci` on a clean clone | 1,817 s on 6 of the 8 cores while other jobs ran on the other two; 4,681 s restricted to 2 cores, measured before the mutant step reran its ten proofs and their controls (1,262 s more CPU time in the 6-core run), against an aim of 60 minutes on 2 cores (see the known issues) | `make ci` |
 | whole design at the slow corner, 480 MHz, with the constraints' clock uncertainty, port drive and load | met with no negative slack (337,991 cells, 83,039 um^2), synthesis aimed at 92% of the period; worst slack per unit from 35.2 ps (`cm_atc`) to 360.0 ps (`cm_sfe`), layout estimate 169 ps to spare | `make synth` |
