@@ -204,8 +204,8 @@ Weaknesses
   write-back with producer 0 for a new ring that has written nothing. The
   same pattern can let a translation probe for the old ring's page set the
   new ring's translation state, so RING_STATUS bit 4 may read wrong until
-  the next page change (the entry writes themselves are still looked up
-  again). A write-back accepted between the two DWs of a 2-DW write to
+  the next page change. Whether an entry write can then leave with the old
+  page's translation was not worked out. A write-back accepted between the two DWs of a 2-DW write to
   RING_WB goes to the new low half with the old high half, an address that
   software never wrote, where the "DMA rings" section allows only the old
   or the new address.
