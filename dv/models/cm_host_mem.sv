@@ -448,15 +448,16 @@ class cm_host_mem;
     if (!held) return 0;
     w.kind  = HOST_ENTRY;
     w.index = -1;
-    if (!in_flr[w.func]) r.stat_entries++;
-    entries_seen++;
-    ring_bytes += 64;
-    log_words(w, t);
+    count_entry(r, w, t);
     return 1;
   endfunction
 
-  function void log_words(cm_host_write w, cm_tx_tlp t);
+  // Counts and logs an entry's words for the entropy check
+  function void count_entry(cm_ring_state r, cm_host_write w, cm_tx_tlp t);
     string hex = "";
+    if (!in_flr[w.func]) r.stat_entries++;
+    entries_seen++;
+    ring_bytes += 64;
     for (int d = 0; d < t.payload.size(); d++)
     for (int b = 0; b < 4; b++) hex = {hex, $sformatf("%02h", t.payload[d][8*b+:8])};
     $fdisplay(entropy_fd, "E %0d %0d %0d %0d 17 00000040 %s ring", epoch, w.func, w.cycle, w.cycle,
@@ -493,10 +494,7 @@ class cm_host_mem;
       fail($sformatf("%s with bus mastering off since cycle %0d", where, master_off_since[w.func]));
     if (r.entries - r.consumed == r.slots() - 2) full_stops++;
     r.entries++;
-    if (!in_flr[w.func]) r.stat_entries++;
-    entries_seen++;
-    ring_bytes += 64;
-    log_words(w, t);
+    count_entry(r, w, t);
   endfunction
 
   function void write_back(cm_host_write w, cm_tx_tlp t);
